@@ -442,6 +442,11 @@ instrument is:
    * - otherwise
      - accepted
 
+Snapshot messages wait in a buffer of 128 messages until they are decided.
+A good frame that lost a message because the buffer was full is dropped whole
+at its end and counted in its own counter (k = 39), not as malformed. This can
+only happen while snapshots arrive faster than they are decided.
+
 An accepted snapshot writes both sides of the instrument and then replays, in
 order, every buffered incremental above S, first from the replay pool and then
 from the journal. The instrument becomes valid as the replay passes its newest
@@ -872,6 +877,8 @@ The value 4 (binary 100) is reserved and acts as -4.
      - retracts
    * - 38
      - notifications sent
+   * - 39
+     - good snapshot frames dropped because the snapshot buffer had no room
 
 Where requests meet
 -------------------

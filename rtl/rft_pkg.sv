@@ -399,6 +399,7 @@ package rft_pkg;
     logic snap_rejected_journal;
     logic snap_ignored;
     logic snap_malformed;
+    logic snap_no_room;
     logic pool_discard;
     logic window_drop;
   } rft_recov_counts_t;
@@ -480,7 +481,8 @@ package rft_pkg;
     RFT_CNT_DECISION_DROPPED = 36,
     RFT_CNT_RETRACT = 37,
     RFT_CNT_NOTIFICATION = 38,
-    RFT_CNT_COUNT = 39
+    RFT_CNT_SNAP_NO_ROOM = 39,
+    RFT_CNT_COUNT = 40
   } rft_counter_e;
 
   // Serial-number arithmetic on sequences of the given width

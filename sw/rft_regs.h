@@ -111,7 +111,8 @@ enum rft_counter {
   RFT_CNT_DECISION_DROPPED = 36,
   RFT_CNT_RETRACT = 37,
   RFT_CNT_NOTIFICATION = 38,
-  RFT_CNT_COUNT = 39
+  RFT_CNT_SNAP_NO_ROOM = 39,
+  RFT_CNT_COUNT = 40
 };
 
 /* Stale map, bit b of word w is instrument 32w + b */

@@ -428,6 +428,7 @@ module rft_csr
       increment[RFT_CNT_SNAP_REJECTED_JOURNAL] <= INCREMENT_W'(recov_counts.snap_rejected_journal);
       increment[RFT_CNT_SNAP_IGNORED] <= INCREMENT_W'(recov_counts.snap_ignored);
       increment[RFT_CNT_SNAP_MALFORMED] <= INCREMENT_W'(recov_counts.snap_malformed);
+      increment[RFT_CNT_SNAP_NO_ROOM] <= INCREMENT_W'(recov_counts.snap_no_room);
       increment[RFT_CNT_POOL_DISCARD] <= INCREMENT_W'(recov_counts.pool_discard);
       increment[RFT_CNT_WINDOW_DROP] <= INCREMENT_W'(recov_counts.window_drop);
       increment[RFT_CNT_JOB] <= INCREMENT_W'(syst_counts.job);

@@ -86,6 +86,7 @@ module rft_recov
   rft_row_t                     done_bid;
   rft_row_t                     done_ask;
   logic                         snap_malformed;
+  logic                         snap_no_room;
 
   rft_recov_snap #(
       .CFG(CFG)
@@ -103,7 +104,8 @@ module rft_recov
       .done_channel(done_channel),
       .done_bid(done_bid),
       .done_ask(done_ask),
-      .malformed(snap_malformed)
+      .malformed(snap_malformed),
+      .no_room(snap_no_room)
   );
 
   // Snapshot acceptance
@@ -379,6 +381,7 @@ module rft_recov
       counts.snap_rejected_journal <= take_journal;
       counts.snap_ignored <= take_ignore;
       counts.snap_malformed <= snap_malformed;
+      counts.snap_no_room <= snap_no_room;
       counts.pool_discard <= discard_valid;
       counts.window_drop <= window_drop;
     end

@@ -27,7 +27,8 @@ module rft_recov_snap
     output logic     [RFT_CHANNEL_W-1:0] done_channel,
     output rft_row_t                     done_bid,
     output rft_row_t                     done_ask,
-    output logic                         malformed
+    output logic                         malformed,
+    output logic                         no_room
 );
 
   localparam int unsigned LEVELS = CFG.levels;
@@ -91,6 +92,11 @@ module rft_recov_snap
     if (!rst_n) frame_broken <= 1'b0;
     else if (end_valid) frame_broken <= snap_msg_valid;
     else if (snap_msg_valid && fifo_full) frame_broken <= 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) no_room <= 1'b0;
+    else no_room <= end_overflow;
   end
 
   logic   out_valid;
@@ -239,7 +245,6 @@ module rft_recov_snap
         end
       end
 
-      if (end_overflow) malformed <= 1'b1;
     end
   end
 
