@@ -20,10 +20,13 @@ package rft_model_pkg;
     logic [31:0]              event_id;
   } rft_model_decision_t;
 
+  // A retract cancels the decisions numbered from first_decision up to, not including,
+  // end_decision. Later decisions can carry the same tag once the line reuses it.
   typedef struct packed {
     logic                    line;
     logic [RFT_TAG_W-1:0]    tag;
     logic [RFT_DECNUM_W-1:0] first_decision;
+    logic [RFT_DECNUM_W-1:0] end_decision;
   } rft_model_retract_t;
 
   // Frame as checked by a receiver
@@ -1024,6 +1027,7 @@ package rft_model_pkg;
       r.line = 1'(line);
       r.tag = RFT_TAG_W'(tag);
       r.first_decision = frames[id].decision_base;
+      r.end_decision = decision_number;
       retracts.push_back(r);
       counters[RFT_CNT_RETRACT]++;
       counters[RFT_CNT_ROLLBACK]++;

@@ -475,6 +475,7 @@ module test_model;
     m.seq_state(0, e, c, f, rw);
     result = rq.size() == 1 && rq[0].line == 0 && rq[0].tag == 8'(ra.tag) && rq[0].first_decision == 1;
     check("retract names line A and its tag", result);
+    check("retract covers the decisions made up to the bad end", rq[0].end_decision == 2);
     result = m.book(1, 0) == good_row && row_is(m.book(1, 0), '{101, 100}, '{4, 6}) &&
         row_is(m.book(2, 1), '{39, 40}, '{2, 3});
     check("B's shadows redone: books equal the good frames", result);
