@@ -21,7 +21,8 @@ VERILATOR_FLAGS := -MAKEFLAGS OPT_FAST=-O1 --binary --timing --assert -Wno-fatal
 
 build: $(SIM)
 
-$(SIM): $(RTL_FILES) $(MODEL) $(TB_FILES) $(ROOT)/dv/tb/rft_tb_tests.svh $(ROOT)/dv/tb/rft_tb_ratio_tests.svh
+$(SIM): $(RTL_FILES) $(MODEL) $(TB_FILES) $(ROOT)/dv/tb/rft_tb_tests.svh $(ROOT)/dv/tb/rft_tb_ratio_tests.svh \
+  $(ROOT)/dv/tb/rft_tb_recovery_tests.svh
 	mkdir -p $(BUILD)
 	verilator $(VERILATOR_FLAGS) $(RTL_DEFINES) $(RTL_FILES) $(MODEL) $(TB_FILES) > $(BUILD)/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/build.log; exit 1; }

@@ -1575,6 +1575,6 @@ task automatic run_test(string name);
     "threshold_regs": test_threshold_regs();
     "stale_ladder_read": test_stale_ladder_read();
     "snapshot_headers": test_snapshot_headers();
-    default: fail($sformatf("unknown test %s", name));
+    default: run_recovery_test(name);
   endcase
 endtask
