@@ -204,9 +204,190 @@ task automatic test_retract_stall();
   check_all();
 endtask
 
+// A snapshot frame of one instrument from a given book
+function automatic rft_tb_frame book_snapshot(int instrument, bit [31:0] seq, gen_side_t book[2]);
+  rft_tb_frame frame;
+  int bids;
+  int asks;
+  bids = book[0].count;
+  asks = book[1].count;
+  frame = new;
+  frame.dst_port = 16'(SNAP_PORT + stim.inst_channel[instrument]);
+  frame.vlan = urand(0, 1);
+  frame.add(
+      make_msg(
+      RFT_OP_SNAP_HEADER, 0, 0, instrument, seq, 0, {16'd0, 8'(bids), 8'(asks)}, bids + asks == 0));
+  for (int side = 0; side < 2; side++)
+  for (int k = 0; k < book[side].count; k++)
+  frame.add(make_msg(
+            RFT_OP_SNAP_LEVEL,
+            side[0],
+            k,
+            instrument,
+            seq,
+            book[side].price[k],
+            book[side].quantity[k],
+            side == 1 ? k == asks - 1 : asks == 0 && k == bids - 1
+            ));
+  return frame;
+endfunction
+
+function automatic longint last_beat_cycle(rft_tb_sent rec);
+  return rec.first_cycle + longint'((rec.bytes.size() + 7) / 8) - 1;
+endfunction
+
+function automatic bit stale_bit(bit [31:0] words[8], int instrument);
+  return words[instrument/32][instrument%32];
+endfunction
+
+task automatic read_stale(output bit [31:0] words[8]);
+  for (int w = 0; w < 8; w++) reg_read(16'(RFT_REG_STALE_BASE + 4 * w), words[w]);
+endtask
+
+// Channel 3 carries 64 instruments: 12 to 15 from the generator and 60 more with their own
+// books. A gap expiry makes them all stale, the 60 buffer two messages each and then 12 to 15
+// buffer 256 each, after which all 64 snapshots arrive back to back.
+task automatic test_snap64();
+  localparam int CHANNEL = 3;
+  localparam int BIG_FIRST = 12;
+  localparam int EXTRA_FIRST = 16;
+  localparam int EXTRAS = 60;
+  gen_side_t extra_book[EXTRAS][2];
+  gen_side_t saved[4][2];
+  rft_tb_sent big_recs[4];
+  longint valid_cycle[4];
+  bit [31:0] snapshot_seq;
+  bit [31:0] words[8];
+  bit [31:0] data;
+  longint start;
+  bit all_valid;
+
+  configure(1);
+  reg_write(RFT_REG_GAP_TIMEOUT, 400);
+  for (int j = 0; j < EXTRAS; j++)
+    reg_write(16'(RFT_REG_INSTRUMENT_BASE + 4 * (EXTRA_FIRST + j)), 32'h100 | CHANNEL);
+  start_books();
+
+  // The 60 start from their own snapshots
+  for (int j = 0; j < EXTRAS; j++) begin
+    int base;
+    base = 3000 + 30 * j;
+    for (int side = 0; side < 2; side++) begin
+      extra_book[j][side].count = 3;
+      for (int k = 0; k < 10; k++) begin
+        extra_book[j][side].price[k] = side ? base + 1 + 2 * k : base - 1 - 2 * k;
+        extra_book[j][side].quantity[k] = (k < 3) ? urand(1, 40) : 0;
+      end
+    end
+    void'(stim.queue_frame(
+        LINE_SNAP, book_snapshot(EXTRA_FIRST + j, stim.next_seq[CHANNEL] - 1, extra_book[j]), 0, 2
+    ));
+  end
+  wait_quiet();
+  stim.queue_event(CHANNEL, 3);
+  wait_quiet();
+  read_stale(words);
+  for (int j = 0; j < EXTRAS; j++)
+    if (stale_bit(words, EXTRA_FIRST + j))
+      fail($sformatf("instrument %0d stale after its first snapshot", EXTRA_FIRST + j));
+
+  // Both lines lose a message, and the gap expires
+  stim.next_seq[CHANNEL] += 1;
+  stim.queue_event(CHANNEL, 2);
+  wait_lines();
+  start = now;
+  do reg_read(RFT_REG_STALE_BASE, data); while (!data[BIG_FIRST] && now - start < 3000);
+  if (!data[BIG_FIRST]) fail("the gap of channel 3 never expired");
+  wait_quiet();
+
+  // The pool takes the 120 messages of the 60 first, and the 1,024 of the four then push
+  // them out. F rises to the last of the 120, which is the S of every snapshot below.
+  for (int f = 0; f < 3; f++) begin
+    rft_tb_frame frame;
+    frame = stim.incr_frame(CHANNEL);
+    for (int k = 0; k < 40; k++) begin
+      int j;
+      bit side;
+      j = 20 * f + k / 2;
+      side = k % 2;
+      extra_book[j][side].quantity[0] = urand(1, 40);
+      frame.add(make_msg(
+                RFT_OP_CHANGE,
+                side,
+                0,
+                EXTRA_FIRST + j,
+                stim.next_seq[CHANNEL]++,
+                extra_book[j][side].price[0],
+                extra_book[j][side].quantity[0],
+                k == 39
+                ));
+    end
+    stim.queue_pair(frame, 3);
+  end
+  wait_quiet();
+  snapshot_seq = stim.next_seq[CHANNEL] - 1;
+  for (int b = 0; b < 4; b++) saved[b] = stim.gen_book[BIG_FIRST+b];
+  for (int f = 0; f < 32; f++) begin
+    rft_tb_frame frame;
+    frame = stim.incr_frame(CHANNEL);
+    for (int k = 0; k < 32; k++) frame.add(stim.gen_random_op(BIG_FIRST + k % 4, k == 31));
+    stim.queue_pair(frame, 3);
+  end
+  wait_quiet();
+
+  // All 64 snapshots back to back, the four with 256 buffered first
+  for (int b = 0; b < 4; b++)
+    big_recs[b] = stim.queue_frame(LINE_SNAP, book_snapshot(BIG_FIRST + b, snapshot_seq, saved[b]));
+  for (int j = 0; j < EXTRAS; j++)
+    void'(stim.queue_frame(LINE_SNAP, book_snapshot(EXTRA_FIRST + j, snapshot_seq, extra_book[j])));
+
+  foreach (valid_cycle[b]) valid_cycle[b] = -1;
+  start = now;
+  do begin
+    reg_read(RFT_REG_STALE_BASE, data);
+    for (int b = 0; b < 4; b++)
+    if (valid_cycle[b] < 0 && big_recs[b].started && !data[BIG_FIRST+b]) valid_cycle[b] = now;
+  end while (data[BIG_FIRST+:4] != 0 && now - start < 30000);
+  for (int b = 0; b < 4; b++) begin
+    if (valid_cycle[b] < 0) begin
+      fail($sformatf("instrument %0d never valid after its snapshot", BIG_FIRST + b));
+      continue;
+    end
+    $display("WORST %s seed=%0d build=%s instrument=%0d buffered=256 snapshot_to_valid=%0d",
+             test_name, seed, CFG.ratio_build ? "ratio" : "calendar", BIG_FIRST + b,
+             valid_cycle[b] - last_beat_cycle(big_recs[b]));
+  end
+
+  // The first of the four has nothing ahead of it, so it must meet the recovery target. The
+  // later ones wait for the replays before them and are only reported.
+  if (valid_cycle[0] >= 0) begin
+    longint first_latency;
+    first_latency = valid_cycle[0] - last_beat_cycle(big_recs[0]);
+    if (first_latency > 600)
+      fail($sformatf(
+           "first instrument with 256 buffered incrementals valid after %0d cycles", first_latency
+           ));
+  end
+
+  wait_lines();
+  start = now;
+  do begin
+    read_stale(words);
+    all_valid = 1;
+    for (int i = BIG_FIRST; i < EXTRA_FIRST + EXTRAS; i++) if (stale_bit(words, i)) all_valid = 0;
+  end while (!all_valid && now - start < 30000);
+  for (int i = BIG_FIRST; i < EXTRA_FIRST + EXTRAS; i++)
+    if (stale_bit(words, i)) fail($sformatf("instrument %0d stale after the snapshots", i));
+  reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_SNAP_NO_ROOM), data);
+  if (data != 0) fail($sformatf("%0d snapshot frames dropped for lack of room", data));
+  stim.queue_event(CHANNEL, 2);
+  check_all();
+endtask
+
 task automatic run_recovery_test(string name);
   case (name)
     "retract_stall": test_retract_stall();
+    "snap64": test_snap64();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
