@@ -384,10 +384,303 @@ task automatic test_snap64();
   check_all();
 endtask
 
+task automatic wait_classified(rft_tb_sent rec, int count);
+  while (rec.next_msg < count) @(posedge clk);
+endtask
+
+task automatic wait_ended(rft_tb_sent rec);
+  while (!rec.ended) @(posedge clk);
+endtask
+
+// Decisions of spreads that use the instrument, sent from decision index first on
+function automatic int decisions_on(int instrument, int first, longint end_cycle);
+  int count;
+  count = 0;
+  for (int d = first; d < decisions.size(); d++)
+  if (decisions[d].cycle < end_cycle && !decisions[d].cancelled && model.spread_uses(
+          decisions[d].spread, instrument
+      ))
+    count++;
+  return count;
+endfunction
+
+// Level 0 quantities of the sides that spread 0 sells on, so that its sell quantity follows
+// the bid of instrument 0
+task automatic open_spread0_sell();
+  rft_msg_t msgs[$];
+  msgs.push_back(stim.op_msg(RFT_OP_CHANGE, 1, 1, 0, stim.gen_book[1][1].price[0], 40, 1));
+  send_frame(0, msgs);
+  msgs.delete();
+  msgs.push_back(stim.op_msg(RFT_OP_CHANGE, 0, 0, 0, stim.gen_book[0][0].price[0], 40, 1));
+  send_frame(0, msgs);
+endtask
+
+// Instrument 1 is valid when line A's copy of a message for it fails the integrity check inside
+// an open frame. A snapshot from before that message must be refused while the failed entry is
+// in the journal. Line B's copy then arrives with the next message, and A's frame ends bad.
+task automatic test_snapshot_over_failed();
+  configure(1);
+  reg_write(RFT_REG_DURATION_LIMIT, 3000);
+  start_books();
+  for (int round = 0; round < 2; round++) begin
+    rft_tb_frame good;
+    rft_tb_frame bad;
+    rft_tb_sent bad_rec;
+    rft_tb_sent snap_rec;
+    rft_msg_t msg;
+    rft_msg_t broken;
+    gen_side_t old_book[2];
+    bit [31:0] snapshot_seq;
+    bit [31:0] data;
+
+    stim.queue_event(0, 2);
+    wait_quiet();
+    old_book = stim.gen_book[1];
+    snapshot_seq = stim.next_seq[0] - 1;
+
+    msg = stim.op_msg(RFT_OP_CHANGE, 1, round[0], 0, stim.gen_book[1][round[0]].price[0],
+                      urand(1, 40), 1);
+    broken = msg;
+    broken.quantity = 0;
+    good = stim.incr_frame(0);
+    good.add(msg);
+    good.add(stim.gen_random_op(1, 1));
+    bad = new;
+    bad.vlan = good.vlan;
+    bad.dst_port = good.dst_port;
+    bad.add(broken);
+    bad.add(good.msgs[1]);
+
+    // The second message of A's copy is in its last beat, so it is never classified
+    stim.align_lines();
+    bad_rec = stim.queue_frame(0, bad, 1, 0, 0, 900);
+    wait_classified(bad_rec, 1);
+    wait_cycles(20);
+    reg_read(RFT_REG_STALE_BASE, data);
+    if (!data[1]) fail("the failed message did not make instrument 1 stale");
+    snap_rec = stim.queue_frame(LINE_SNAP, book_snapshot(1, snapshot_seq, old_book));
+    wait_ended(snap_rec);
+    wait_cycles(60);
+    expect_counter(RFT_CNT_SNAP_REJECTED_JOURNAL, "snapshot over a failed entry");
+    void'(stim.queue_frame(1, good));
+    wait_lines();
+    wait_quiet();
+    check_books();
+    check_ladders();
+  end
+  stim.queue_event(0, 2);
+  check_all();
+endtask
+
+// Instrument 1 is stale when line A's open frame buffers three messages for it. A snapshot at
+// the third passes and its S is kept. A's frame ends bad, and line B's copies are then held
+// without touching the book. A double-bit error in the mirrors makes the instrument stale
+// again while B's frame is open, so a snapshot from before the held entries is refused. Once
+// B's frame ends good, the held entries retire into the pool, and the same snapshot replays them.
+task automatic test_held_entry_replay();
+  rft_tb_frame frame_a;
+  rft_tb_frame frame_b;
+  rft_tb_sent rec_a;
+  rft_tb_sent rec_b;
+  rft_tb_sent snap_rec;
+  rft_msg_t held[5];
+  gen_side_t old_book[2];
+  gen_side_t new_book[2];
+  bit [31:0] old_seq;
+  bit [31:0] new_seq;
+  bit [31:0] data;
+
+  configure(1);
+  reg_write(RFT_REG_DURATION_LIMIT, 4000);
+  enable_fillers();
+  start_books();
+  make_stale(1);
+  old_book = stim.gen_book[1];
+  old_seq  = stim.next_seq[0] - 1;
+  for (int k = 0; k < 3; k++) held[k] = stim.gen_random_op(1, k == 2);
+  new_book = stim.gen_book[1];
+  new_seq  = stim.next_seq[0] - 1;
+  held[3]  = filler_msg(0, 0);
+  held[4]  = filler_msg(0, 1);
+
+  // A buffers the three, and the snapshot at the third commits while A is open
+  frame_a  = stim.incr_frame(0);
+  foreach (held[k]) frame_a.add(held[k]);
+  stim.align_lines();
+  rec_a = stim.queue_frame(0, frame_a, 1, 0, 0, 400);
+  wait_classified(rec_a, 3);
+  snap_rec = stim.queue_frame(LINE_SNAP, book_snapshot(1, new_seq, new_book));
+  wait_ended(snap_rec);
+  wait_cycles(40);
+  reg_read(RFT_REG_STALE_BASE, data);
+  if (data[1]) fail("snapshot with S at the last buffered message did not make instrument 1 valid");
+  wait_ended(rec_a);
+  wait_cycles(40);
+
+  // B's copies come after the rollback. The trigger on instrument 3 runs the job of spread 1,
+  // which reads instrument 1 from a mirror.
+  frame_b = stim.incr_frame(0);
+  foreach (held[k]) frame_b.add(held[k]);
+  for (int k = 0; k < 16; k++) frame_b.add(filler_msg(0, k == 15));
+  frame_b.add(stim.op_msg(RFT_OP_CHANGE, 3, 0, 0, stim.gen_book[3][0].price[0], urand(1, 40), 1));
+  for (int k = 0; k < 8; k++) frame_b.add(filler_msg(0, k == 7));
+  frame_b.add(stim.gen_random_op(1, 1));
+  frame_b.add(filler_msg(0, 0));
+  frame_b.add(filler_msg(0, 1));
+  rec_b = stim.queue_frame(1, frame_b, 0, 0, 0, 900);
+  wait_classified(rec_b, 3);
+  wait_cycles(30);
+  for (int copy = 1; copy < 4; copy++) flip_double(copy, urand(0, 1), 1);
+  model_sync();
+  model.ecc_uncorrectable(1);
+  wait_classified(rec_b, 32);
+  wait_cycles(30);
+  reg_read(RFT_REG_STALE_BASE, data);
+  if (!data[1]) fail("the mirror error did not make instrument 1 stale");
+
+  // Refused while the held entries are in the journal
+  snap_rec = stim.queue_frame(LINE_SNAP, book_snapshot(1, old_seq, old_book));
+  wait_ended(snap_rec);
+  wait_cycles(60);
+  if (rec_b.ended) fail("line B's frame ended before the second snapshot was decided");
+  expect_counter(RFT_CNT_SNAP_REJECTED_JOURNAL, "snapshot with held entries in the journal");
+  wait_lines();
+  wait_quiet();
+  check_books();
+
+  // Replayed from the pool
+  void'(stim.queue_frame(LINE_SNAP, book_snapshot(1, old_seq, old_book)));
+  wait_quiet();
+  reg_read(RFT_REG_STALE_BASE, data);
+  if (data[1]) fail("instrument 1 stale after the snapshot that replays the held entries");
+  stim.queue_event(0, 2);
+  check_all();
+endtask
+
+// A replay makes instrument 1 valid between two messages of one event on instrument 0. Spread
+// 0 uses both, is marked by the first message and must wait for the event's end. Its sell
+// quantity follows the bid of instrument 0, so a job in the middle shows as a decision the
+// model does not have.
+task automatic test_replay_mid_event();
+  configure(1);
+  reg_write(RFT_REG_DURATION_LIMIT, 3000);
+  start_books();
+  open_spread0_sell();
+  for (int round = 0; round < 3; round++) begin
+    rft_tb_frame event_frame;
+    rft_tb_frame buffered;
+    rft_tb_sent rec;
+    rft_tb_sent snap_rec;
+    gen_side_t old_book[2];
+    bit [31:0] old_seq;
+    bit [31:0] data;
+    longint valid_cycle;
+    int first;
+
+    make_stale(1);
+    old_book = stim.gen_book[1];
+    old_seq  = stim.next_seq[0] - 1;
+    buffered = stim.incr_frame(0);
+    for (int k = 0; k < 4 * (round + 1); k++)
+    buffered.add(
+        stim.op_msg(
+        RFT_OP_CHANGE, 1, 0, 0, stim.gen_book[1][0].price[0], urand(1, 40), k == 4 * round + 3));
+    stim.queue_pair(buffered, 3);
+    wait_quiet();
+
+    event_frame = stim.incr_frame(0);
+    event_frame.add(stim.op_msg(RFT_OP_CHANGE, 0, 0, 0, stim.gen_book[0][0].price[0], 3 + round, 0
+                    ));
+    event_frame.add(stim.op_msg(RFT_OP_CHANGE, 0, 0, 0, stim.gen_book[0][0].price[0], 20 + round, 1
+                    ));
+    stim.align_lines();
+    rec = stim.queue_frame(0, event_frame, 0, 0, 0, 500);
+    void'(stim.queue_frame(1, event_frame, 0, 3, 0, 500));
+    wait_classified(rec, 1);
+    first = decisions.size();
+    snap_rec = stim.queue_frame(LINE_SNAP, book_snapshot(1, old_seq, old_book));
+    wait_ended(snap_rec);
+    do reg_read(RFT_REG_STALE_BASE, data); while (data[1] && !rec.ended);
+    valid_cycle = now;
+    if (data[1]) fail($sformatf("round %0d: instrument 1 not valid inside the event", round));
+    wait_ended(rec);
+    if (decisions_on(0, first, now) > 0)
+      fail($sformatf("round %0d: a spread of instrument 0 decided inside its event", round));
+    if (verbose)
+      $display("[%0d] instrument 1 valid %0d cycles before the event end", now, now - valid_cycle);
+    wait_lines();
+    wait_quiet();
+    check_ladders();
+  end
+  check_all();
+endtask
+
+// An event on instrument 0 starts in a good frame and ends in the next one, which ends bad.
+// The rollback leaves channel 0 inside the event, so the spreads that the bad frame's event end
+// queued, and those whose jobs carried its tag, must wait for the good copy's event end.
+task automatic test_rollback_mid_event();
+  configure(1);
+  enable_fillers();
+  start_books();
+  open_spread0_sell();
+  for (int round = 0; round < 4; round++) begin
+    rft_tb_frame opening;
+    rft_tb_frame closing;
+    rft_tb_frame bad;
+    rft_tb_sent bad_rec;
+    rft_tb_sent copy_rec;
+    int bad_line;
+    int first;
+
+    bad_line = round % 2;
+    opening  = stim.incr_frame(0);
+    opening.add(stim.op_msg(RFT_OP_CHANGE, 0, 0, 0, stim.gen_book[0][0].price[0], 2 + round, 0));
+    stim.queue_pair(opening, 3);
+    wait_lines();
+    wait_cycles(60);
+
+    // The end-of-event message is the last one classified before the verdict, either two beats
+    // before a long frame's end or ahead of a filler in a MAC-bad frame
+    closing = stim.incr_frame(0);
+    closing.vlan = 0;
+    closing.add(stim.op_msg(RFT_OP_CHANGE, 0, 0, 0, stim.gen_book[0][0].price[0], 30 + round, 1));
+    bad = new;
+    bad.vlan = 0;
+    bad.dst_port = closing.dst_port;
+    bad.add(closing.msgs[0]);
+    if (round < 2) begin
+      bad.extra_bytes = 16;
+    end else begin
+      closing.add(filler_msg(0, 1));
+      bad.add(closing.msgs[1]);
+    end
+    stim.align_lines();
+    bad_rec = stim.queue_frame(bad_line, bad, round >= 2);
+    stim.pad_line(1 - bad_line, stim.line_q[bad_line].size() + 40);
+    copy_rec = stim.queue_frame(1 - bad_line, closing);
+    wait_ended(bad_rec);
+    first = decisions.size();
+    while (!copy_rec.started) @(posedge clk);
+    if (decisions_on(0, first, now) > 0)
+      fail($sformatf(
+           "round %0d: a spread of instrument 0 decided between the rollback and the event end",
+           round
+           ));
+    wait_lines();
+    wait_quiet();
+    check_ladders();
+  end
+  check_all();
+endtask
+
 task automatic run_recovery_test(string name);
   case (name)
     "retract_stall": test_retract_stall();
     "snap64": test_snap64();
+    "snapshot_over_failed": test_snapshot_over_failed();
+    "held_entry_replay": test_held_entry_replay();
+    "replay_mid_event": test_replay_mid_event();
+    "rollback_mid_event": test_rollback_mid_event();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
