@@ -206,7 +206,8 @@ both are high.
    * - ``journal_applied``
      - bit i is set while the journal holds an applied entry of instrument i
    * - ``snap_write_valid``, ``snap_write_ready``, ``snap_write``
-     - both rows of an accepted snapshot, written to every copy in one slot
+     - both rows and S of an accepted snapshot, written to every copy in one
+       slot that a live apply leaves
    * - ``replay_valid``, ``replay_ready``, ``replay``
      - a buffered message replayed as final; takes slots that live applies
        leave
@@ -266,6 +267,21 @@ words. The master serves the update pipeline and mirror k serves job slot k.
 Slots are the legs in order and then the listed spread, so the calendar build
 has four copies and the ratio build five. Every write goes to every copy in
 the same cycle.
+
+Kept snapshot sequences
+-----------------------
+
+The book keeps the S of the last snapshot written for each instrument in a
+256-entry RAM with a kept flag per instrument. The RAM is read with the
+master for every apply, and an apply of a valid instrument with a sequence at
+or below its kept S is journaled as held (``RFT_JOURNAL_HELD``) and leaves the
+book alone. Held entries are rewound by a rollback like applied ones, count as
+applied for the snapshot refusal and go to the replay pool when they retire
+while their instrument is stale. In the cycles without an apply a sweep reads
+the next instrument and drops its kept flag once C of its channel has passed
+the kept S, so no comparison spans more than 2^31. Note that every apply has a
+sequence at or above C, so keeping S a little longer than needed changes
+nothing.
 
 Error injection
 ---------------

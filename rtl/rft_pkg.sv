@@ -223,6 +223,7 @@ package rft_pkg;
   // Snapshot rows written to every book copy
   typedef struct packed {
     logic [RFT_INST_W-1:0] instrument;
+    logic [RFT_SEQ_W-1:0]  seq;
     rft_row_t              bid;
     rft_row_t              ask;
   } rft_snap_write_t;

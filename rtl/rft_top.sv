@@ -336,6 +336,7 @@ module rft_top
       .clk(clk),
       .rst_n(rst_n),
       .regs(regs),
+      .channel_state(channel_state),
       .cls_valid(cls_valid),
       .cls_ready(cls_ready),
       .cls(cls),

@@ -10,14 +10,15 @@ module rft_book
     parameter rft_cfg_t CFG = RFT_CFG_CALENDAR,
     localparam int unsigned SLOTS = CFG.legs + 1
 ) (
-    input logic clk,
+    input logic                                      clk,
     // The assertions' disable iff also samples the reset
     /* verilator lint_off SYNCASYNCNET */
-    input logic rst_n,
+    input logic                                      rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    // The book needs none of the registers
+    // Only the instrument channels and the commit points are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input rft_regs_t regs,
+    input rft_regs_t                                 regs,
+    input rft_channel_state_t [RFT_CHANNELS_MAX-1:0] channel_state,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Classified stream
@@ -265,6 +266,66 @@ module rft_book
     end
   end
 
+  // Kept snapshot sequences
+  // An accepted snapshot keeps its S for its instrument, and a later apply at
+  // or below it is held. The sequence RAM is read with the master for every
+  // apply, and in the other cycles by a sweep that drops a kept S once C has
+  // passed it, so that no comparison ever spans more than 2^31.
+  logic [INSTRUMENTS-1:0] kept;
+  logic [INST_ADDR_W-1:0] kept_read_addr;
+  logic [  RFT_SEQ_W-1:0] kept_seq;
+  logic [INST_ADDR_W-1:0] sweep_index;
+  logic                   s1_sweep;
+  logic [INST_ADDR_W-1:0] s1_sweep_index;
+  logic                   s1_sweep_overwritten;
+  logic                   s1_kept;
+  logic                   s1_held;
+  logic                   s2_held;
+  logic                   sweep_clear;
+
+  assign kept_read_addr = take_apply ? entry.instrument : sweep_index;
+
+  rft_ram_1r1w #(
+      .DEPTH(INSTRUMENTS),
+      .WIDTH(RFT_SEQ_W)
+  ) u_kept_seq (
+      .clk(clk),
+      .write_enable(take_snap),
+      .write_addr(snap_write.instrument[INST_ADDR_W-1:0]),
+      .write_data(snap_write.seq),
+      .read_enable(1'b1),
+      .read_addr(kept_read_addr),
+      .read_data(kept_seq)
+  );
+
+  assign s1_held = s1_kept && rft_seq_le(s1_cls.msg.seq, kept_seq, CFG.seq_width);
+  assign sweep_clear = s1_sweep && !s1_sweep_overwritten && rft_seq_lt(
+      kept_seq, channel_state[regs.inst_channel[s1_sweep_index]].commit, CFG.seq_width
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept <= '0;
+      sweep_index <= '0;
+      s1_sweep <= 1'b0;
+      s1_sweep_index <= '0;
+      s1_sweep_overwritten <= 1'b0;
+      s1_kept <= 1'b0;
+      s2_held <= 1'b0;
+    end else begin
+      s1_sweep <= !take_apply;
+      s1_sweep_index <= sweep_index;
+      s1_sweep_overwritten <= take_snap && snap_write.instrument[INST_ADDR_W-1:0] == sweep_index;
+      s1_kept <= kept[entry.instrument];
+      s2_held <= s1_held;
+      if (!take_apply) begin
+        sweep_index <= (32'(sweep_index) == INSTRUMENTS - 1) ? '0 : sweep_index + 1'b1;
+      end
+      if (sweep_clear) kept[s1_sweep_index] <= 1'b0;
+      if (take_snap) kept[snap_write.instrument[INST_ADDR_W-1:0]] <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     s1_op  <= entry;
     s1_cls <= cls;
@@ -386,6 +447,8 @@ module rft_book
         end else if (any_uncorrectable) begin
           s2_journal_kind = RFT_JOURNAL_BUFFERED;
           s2_stale_ecc    = 1'b1;
+        end else if (s2_kind == OP_APPLY && s2_held) begin
+          s2_journal_kind = RFT_JOURNAL_HELD;
         end else if (!op_ok) begin
           s2_journal_kind    = RFT_JOURNAL_FAILED;
           s2_stale_integrity = 1'b1;

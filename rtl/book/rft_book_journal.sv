@@ -613,7 +613,8 @@ module rft_book_journal
       // A bad frame's shadows left outside the walk are just dropped
       retire_valid <= retire_now && front_good && (front_entry.kind != RFT_JOURNAL_SHADOW);
       pool_push_valid <= retire_now && front_good && ((front_entry.kind == RFT_JOURNAL_BUFFERED) ||
-          (front_entry.kind == RFT_JOURNAL_FAILED) || ((front_entry.kind == RFT_JOURNAL_APPLIED) &&
+          (front_entry.kind == RFT_JOURNAL_FAILED) || ((front_entry.kind == RFT_JOURNAL_APPLIED ||
+          front_entry.kind == RFT_JOURNAL_HELD) &&
           stale[front_entry.cls.msg.instrument[INST_ADDR_W-1:0]]));
       rewind_valid <= (state == WALK_BACK) && pop && (front_entry.kind != RFT_JOURNAL_SHADOW);
       touch_valid <= undo_valid;
@@ -666,11 +667,16 @@ module rft_book_journal
   logic               applied_in;
   logic               applied_out;
 
-  // A failed entry counts too, because its message must still be replayed after a snapshot
-  assign applied_in = write_valid &&
-      (write_entry.kind == RFT_JOURNAL_APPLIED || write_entry.kind == RFT_JOURNAL_FAILED);
-  assign applied_out = (retire_now || (state == WALK_BACK && pop)) &&
-      (front_entry.kind == RFT_JOURNAL_APPLIED || front_entry.kind == RFT_JOURNAL_FAILED);
+  // Failed and held entries count too, because their messages must still be
+  // replayed after a snapshot
+  function automatic logic counts_as_applied(input rft_journal_kind_e kind);
+    return kind inside {RFT_JOURNAL_APPLIED, RFT_JOURNAL_FAILED, RFT_JOURNAL_HELD};
+  endfunction
+
+  assign applied_in = write_valid && counts_as_applied(write_entry.kind);
+  assign applied_out = (retire_now || (state == WALK_BACK && pop)) && counts_as_applied(
+      front_entry.kind
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

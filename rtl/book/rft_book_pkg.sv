@@ -1,11 +1,14 @@
 // Journal entry types of the book unit
 package rft_book_pkg;
 
-  typedef enum logic [1:0] {
-    RFT_JOURNAL_APPLIED  = 2'd0,
-    RFT_JOURNAL_BUFFERED = 2'd1,
-    RFT_JOURNAL_FAILED   = 2'd2,
-    RFT_JOURNAL_SHADOW   = 2'd3
+  // A held entry is at or below its instrument's kept snapshot sequence and
+  // left the book alone
+  typedef enum logic [2:0] {
+    RFT_JOURNAL_APPLIED  = 3'd0,
+    RFT_JOURNAL_BUFFERED = 3'd1,
+    RFT_JOURNAL_FAILED   = 3'd2,
+    RFT_JOURNAL_SHADOW   = 3'd3,
+    RFT_JOURNAL_HELD     = 3'd4
   } rft_journal_kind_e;
 
   // A failed entry is buffered because its operation broke the integrity check

@@ -183,6 +183,7 @@ module rft_recov
 
   assign snap_write_valid = accept_state == ACCEPT_WRITE;
   assign snap_write.instrument = done_instrument;
+  assign snap_write.seq = done_seq;
   assign snap_write.bid = done_bid;
   assign snap_write.ask = done_ask;
 

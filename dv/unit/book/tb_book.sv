@@ -82,6 +82,7 @@ module tb_book;
       .clk(clk),
       .rst_n(rst_n),
       .regs(regs),
+      .channel_state('0),
       .cls_valid(cls_valid),
       .cls_ready(cls_ready),
       .cls(cls),
@@ -140,6 +141,9 @@ module tb_book;
   rft_row_t book[N][2];
   // Book as a read sampled in the current cycle sees it
   rft_row_t visible[N][2];
+  // Snapshot sequences kept per instrument
+  bit kept[N];
+  bit [31:0] kept_seq[N];
   // Injected error state per copy, instrument and side: 0, 1 or 2 flipped bits
   int error_bits[COPIES][N][2];
 
@@ -303,6 +307,7 @@ module tb_book;
     if (is_stale) return RFT_JOURNAL_BUFFERED;
     worst = (error_bits[0][i][0] > error_bits[0][i][1]) ? error_bits[0][i][0] : error_bits[0][i][1];
     if (worst >= 2) return RFT_JOURNAL_BUFFERED;
+    if (!is_replay && kept[i] && rft_seq_le(msg.seq, kept_seq[i], 32)) return RFT_JOURNAL_HELD;
     row = book[i][s];
     if (!model_operation(
             row,
@@ -497,7 +502,8 @@ module tb_book;
                  ));
         end
         to_pool = item.kind == RFT_JOURNAL_BUFFERED || item.kind == RFT_JOURNAL_FAILED ||
-            (item.kind == RFT_JOURNAL_APPLIED && stale_seen[item.entry.msg.instrument[RFT_INST_W-1:0]]);
+            ((item.kind == RFT_JOURNAL_APPLIED || item.kind == RFT_JOURNAL_HELD) &&
+             stale_seen[item.entry.msg.instrument[RFT_INST_W-1:0]]);
         if (pool_push_valid !== to_pool)
           fail($sformatf(
                "seq %0d pool_push_valid %0b, expected %0b (kind %s)",
@@ -692,6 +698,8 @@ module tb_book;
       int i = int'(snap_write.instrument);
       book[i][BID] = snap_write.bid;
       book[i][ASK] = snap_write.ask;
+      kept[i] = 1;
+      kept_seq[i] = snap_write.seq;
       push_write(edge_p, i, 2'b11);
       void'(snap_queue.pop_front());
     end
@@ -817,9 +825,11 @@ module tb_book;
     frame_bad[line][open_tag[line]] = 0;
   endtask
 
-  task automatic snapshot(int instrument, rft_row_t bid, rft_row_t ask);
+  task automatic snapshot(int instrument, rft_row_t bid, rft_row_t ask, int seq = 0);
     rft_snap_write_t s;
+    s = '0;
     s.instrument = RFT_INST_W'(instrument);
+    s.seq = 32'(seq);
     s.bid = bid;
     s.ask = ask;
     snap_queue.push_back(s);
@@ -838,7 +848,7 @@ module tb_book;
   task automatic check_journal_applied();
     logic [RFT_INSTRUMENTS_MAX-1:0] expected = '0;
     foreach (journal[j]) begin
-      if (journal[j].kind == RFT_JOURNAL_APPLIED || journal[j].kind == RFT_JOURNAL_FAILED)
+      if (journal[j].kind inside {RFT_JOURNAL_APPLIED, RFT_JOURNAL_FAILED, RFT_JOURNAL_HELD})
         expected[journal[j].entry.msg.instrument[RFT_INST_W-1:0]] = 1'b1;
     end
     if (journal_applied !== expected)
@@ -958,6 +968,7 @@ module tb_book;
     end
     for (int i = 0; i < N; i++) begin
       stale_delay[i] = 0;
+      kept[i] = 0;
       for (int c = 0; c < COPIES; c++) begin
         error_bits[c][i][0] = 0;
         error_bits[c][i][1] = 0;
@@ -1549,6 +1560,45 @@ module tb_book;
     end_test();
   endtask
 
+  // Applies at or below a kept snapshot sequence leave the book alone
+  task automatic test_held();
+    rft_cls_t first;
+    int pushes_before;
+    begin_test("held");
+    first = make_cls(RFT_OP_ADD, 2, BID, 0, 101, 5);
+    snapshot(2, ladder(BID, 100, 4), ladder(ASK, 120, 4), int'(first.msg.seq) + 2);
+    wait_idle();
+    send(first);
+    apply(RFT_OP_ADD, 2, BID, 0, 102, 5);
+    apply(RFT_OP_DELETE, 2, ASK, 0, 0, 0);
+    apply(RFT_OP_ADD, 2, BID, 0, 103, 5);
+    wait_idle();
+    if (!journal_applied[2]) fail("held entries do not refuse a snapshot");
+    check_all_mirrors();
+    check_master();
+
+    // A bad end rewinds the held entries without touching the book
+    end_frame(0, 0);
+    wait_idle();
+    check_all_mirrors();
+    check_master();
+
+    // Held entries of an instrument that went stale retire into the pool
+    first = make_cls(RFT_OP_DELETE, 2, BID, 0, 0, 0);
+    snapshot(2, ladder(BID, 90, 3), ladder(ASK, 130, 3), int'(first.msg.seq) + 1);
+    wait_idle();
+    send(first);
+    apply(RFT_OP_DELETE, 2, BID, 0, 0, 0);
+    wait_idle();
+    stale[2] = 1'b1;
+    pushes_before = pool_pushes;
+    end_frame(0);
+    wait_idle();
+    if (pool_pushes != pushes_before + 2) fail("held entries of a stale instrument not pooled");
+    stale[2] = 1'b0;
+    end_test();
+  endtask
+
   // Reset in the middle of traffic, then an operation in the first cycle after it
   task automatic test_reset_mid_traffic();
     begin_test("reset_mid_traffic");
@@ -1570,6 +1620,7 @@ module tb_book;
     test_journal();
     test_reset_mid_traffic();
     test_rollback();
+    test_held();
     test_random(1, 3000);
     test_random(2, 3000);
     test_random(3, 3000);
