@@ -210,7 +210,7 @@ both are high.
        slot that a live apply leaves
    * - ``replay_valid``, ``replay_ready``, ``replay``
      - a buffered message replayed as final; takes slots that live applies
-       leave
+       and snapshot writes leave
    * - ``pool_push_valid``, ``pool_push``
      - a retired buffered entry for the replay pool
    * - ``touch_valid``, ``touch``
@@ -267,6 +267,34 @@ words. The master serves the update pipeline and mirror k serves job slot k.
 Slots are the legs in order and then the listed spread, so the calendar build
 has four copies and the ratio build five. Every write goes to every copy in
 the same cycle.
+
+Snapshots and replay
+--------------------
+
+Snapshot messages are held in a frame FIFO in ``rft_recov_snap`` until their
+frame ends good, and the checker then walks them at one message per cycle.
+Each well-formed snapshot is decided in ``rft_recov`` as soon as the checker
+presents it. We only stop deciding while a rollback runs (E is being rewound)
+and while an accepted snapshot waits for its write slot in the book. The FIFO
+depth, ``2 ** $clog2(journal_depth / 2 + 32)``, covers the longest rollback at
+the line's highest message rate, with room left for frame-end markers.
+
+An accepted snapshot is written to every book copy at once, and the job
+(instrument and S) goes into a replay queue as deep as the instrument count.
+A snapshot for an instrument whose replay is queued or running is ignored,
+so the queue can never fill. Replays run one at a time from the queue head,
+walking the instrument's pool list. In the book a snapshot write takes a free
+slot ahead of a replay, so that a long replay never holds decisions back.
+
+A gap expiry on the channel or a stale request for the instrument cancels a
+replay. The running one is abandoned at once. A queued one is marked and
+dropped when it reaches the head, and until then a new snapshot for that
+instrument waits, so that the queue never holds two jobs for it.
+
+For example, with four instruments that each have 256 buffered messages in the
+pool and whose snapshots arrive back to back, the first is valid about 280
+cycles after its snapshot, and each of the others waits for the replays ahead
+of it.
 
 Kept snapshot sequences
 -----------------------

@@ -429,23 +429,30 @@ instrument is:
      - outcome
    * - the channel has not started
      - accepted, and the channel starts from S
-   * - the instrument is valid
-     - ignored and counted
+   * - the instrument is valid, or a replay of it is queued or running
+     - ignored, counted
    * - S < F
      - refused as older than the buffered incrementals, counted
    * - S >= E
      - refused as ahead of the incrementals, counted
    * - the journal holds an applied, held or failed entry of the instrument
      - refused, counted
-   * - a replay of the instrument is running
-     - ignored, counted
    * - otherwise
      - accepted
 
-Snapshot messages wait in a buffer of 128 messages until they are decided.
-A good frame that lost a message because the buffer was full is dropped whole
-at its end and counted in its own counter (k = 39), not as malformed. This can
-only happen while snapshots arrive faster than they are decided.
+Snapshots are decided one after the other as they are checked, and none
+waits for the replay of another. An accepted snapshot is written to the books
+at once and its replay is queued. Replays run one at a time in the order in
+which their snapshots were accepted, so an instrument whose replay waits
+behind others becomes valid correspondingly later.
+
+Snapshot messages wait in a buffer of 256 messages until they are decided.
+Decisions stop only while a rollback runs and while the accepted snapshot
+waits for its write slot. The longest rollback takes about 520 cycles, in
+which the snapshot line delivers at most 130 messages, so the buffer overflows
+only when rollbacks follow one another with little time between them. A good
+frame that lost a message because the buffer was full is dropped whole at its
+end and counted in its own counter (k = 39), not as malformed.
 
 An accepted snapshot writes both sides of the instrument and then replays, in
 order, every buffered incremental above S, first from the replay pool and then
@@ -858,7 +865,8 @@ The value 4 (binary 100) is reserved and acts as -4.
    * - 26, 27, 28
      - snapshots refused as older, ahead, or with applied journal entries
    * - 29
-     - snapshots ignored for a valid instrument
+     - snapshots ignored for a valid instrument or one whose replay is queued
+       or running
    * - 30
      - malformed snapshots
    * - 31

@@ -146,11 +146,12 @@ module rft_book
   assign cls_ready = !journal_full && !journal_hold;
   assign take_journal = cls_valid && cls_ready;
   assign take_apply = take_journal && (cls.cls == RFT_CLS_APPLY);
-  assign replay_ready = !take_apply && !rollback_active;
-  assign take_replay = replay_valid && replay_ready;
+  // A snapshot write goes ahead of the replay, so that decisions never wait for a long replay
   assign snap_busy = (s1_kind == OP_SNAP) || (s2_kind == OP_SNAP);
-  assign snap_write_ready = !take_apply && !replay_valid && !snap_busy && !rollback_active;
+  assign snap_write_ready = !take_apply && !snap_busy && !rollback_active;
   assign take_snap = snap_write_valid && snap_write_ready;
+  assign replay_ready = !take_apply && !take_snap && !rollback_active;
+  assign take_replay = replay_valid && replay_ready;
   assign take_scrub = scrub_any && !take_apply && !take_replay && !take_snap && !rollback_active;
 
   always_comb begin

@@ -1,8 +1,9 @@
 // Recovery unit. It owns the stale map and reports every stale change, one
 // per cycle, from a bitmap of unreported changes. Snapshots are checked in
-// rft_recov_snap and accepted or refused here against the channel state. An
-// accepted one is written to the books, the instrument's pool list is
-// replayed, and the instrument turns valid in the cycle after the replay ends.
+// rft_recov_snap and decided here against the channel state, one after the
+// other, without waiting for replays. An accepted one is written to the books
+// at once and queued, and the queue replays one instrument at a time from its
+// pool list, turning it valid in the cycle after its replay ends.
 module rft_recov
   import rft_pkg::*;
 #(
@@ -67,11 +68,21 @@ module rft_recov
   localparam int unsigned SEQ_W = CFG.seq_width;
   localparam int unsigned INST_INDEX_W = rft_clog2(INSTRUMENTS);
 
-  typedef enum logic [1:0] {
+  // Decisions stop for at most one rollback, which walks the journal back and
+  // forward in about twice its depth in cycles. The snapshot line delivers a
+  // message every four cycles at most, so half the journal depth plus room
+  // for frame ends and the write wait is enough, rounded up to a power of two.
+  localparam int unsigned SNAP_DEPTH = 2 ** $clog2(CFG.journal_depth / 2 + 32);
+
+  typedef enum logic {
     ACCEPT_IDLE,
-    ACCEPT_WRITE,
-    ACCEPT_REPLAY
+    ACCEPT_WRITE
   } accept_state_e;
+
+  typedef enum logic {
+    REPLAY_IDLE,
+    REPLAY_POOL
+  } replay_state_e;
 
   function automatic logic seq_lt(input logic [RFT_SEQ_W-1:0] a, input logic [RFT_SEQ_W-1:0] b);
     return rft_seq_lt(a, b, SEQ_W);
@@ -89,7 +100,8 @@ module rft_recov
   logic                         snap_no_room;
 
   rft_recov_snap #(
-      .CFG(CFG)
+      .CFG  (CFG),
+      .DEPTH(SNAP_DEPTH)
   ) u_snap (
       .clk(clk),
       .rst_n(rst_n),
@@ -109,35 +121,43 @@ module rft_recov
   );
 
   // Snapshot acceptance
-  accept_state_e                  accept_state;
-  logic                           snap_started;
-  logic          [ RFT_SEQ_W-1:0] snap_floor;
-  logic          [ RFT_SEQ_W-1:0] snap_expected;
-  logic                           snap_stale;
-  logic                           decide;
-  logic                           take_start;
-  logic                           take_ignore;
-  logic                           take_old;
-  logic                           take_ahead;
-  logic                           take_journal;
-  logic                           take_accept;
-  logic                           snap_written;
-  logic          [RFT_INST_W-1:0] replay_instrument;
-  logic                           walk_abandon;
-  logic          [RFT_INST_W-1:0] accept_instrument;
-  logic                           lost_now;
-  logic                           accept_lost;
-  logic                           write_lost;
-  logic                           walk_done;
-  logic                           walk_lost;
+  accept_state_e                   accept_state;
+  logic                            snap_started;
+  logic          [  RFT_SEQ_W-1:0] snap_floor;
+  logic          [  RFT_SEQ_W-1:0] snap_expected;
+  logic                            snap_stale;
+  logic                            snap_replaying;
+  logic                            snap_cancelled;
+  logic                            decide;
+  logic                            take_start;
+  logic                            take_ignore;
+  logic                            take_old;
+  logic                            take_ahead;
+  logic                            take_journal;
+  logic                            take_accept;
+  logic                            snap_written;
+  logic                            write_lost_now;
+  logic                            accept_lost;
+  logic                            write_lost;
+  logic                            queue_full;
+
+  // One bit per instrument while its replay is queued or running, and one
+  // while such a replay has been cancelled but not yet taken off the queue
+  logic          [INSTRUMENTS-1:0] replaying;
+  logic          [INSTRUMENTS-1:0] cancelled;
 
   assign snap_started = channel_state[done_channel].started;
   assign snap_floor = channel_state[done_channel].floor;
   assign snap_expected = channel_state[done_channel].expected;
   assign snap_stale = stale[done_instrument];
+  assign snap_replaying = replaying[done_instrument[INST_INDEX_W-1:0]];
+  assign snap_cancelled = cancelled[done_instrument[INST_INDEX_W-1:0]];
 
-  // Decisions wait out a rollback, because E is being rewound during it
-  assign decide = accept_state == ACCEPT_IDLE && done_valid && !rollback_active;
+  // Decisions wait out a rollback, because E is being rewound during it. A
+  // snapshot for an instrument whose cancelled replay is still queued waits
+  // for that entry to leave, so that the queue never holds two of them.
+  assign decide = accept_state == ACCEPT_IDLE && done_valid && !rollback_active && !queue_full &&
+      !(snap_replaying && snap_cancelled);
 
   always_comb begin
     take_start = 1'b0;
@@ -148,7 +168,7 @@ module rft_recov
     take_accept = 1'b0;
     if (decide) begin
       if (!snap_started) take_start = 1'b1;
-      else if (!snap_stale) take_ignore = 1'b1;
+      else if (!snap_stale || snap_replaying) take_ignore = 1'b1;
       else if (seq_lt(done_seq, snap_floor)) take_old = 1'b1;
       else if (!seq_lt(done_seq, snap_expected)) take_ahead = 1'b1;
       else if (journal_applied[done_instrument]) take_journal = 1'b1;
@@ -170,15 +190,9 @@ module rft_recov
       start.seq <= done_seq;
       case (accept_state)
         ACCEPT_IDLE: if (take_start || take_accept) accept_state <= ACCEPT_WRITE;
-        ACCEPT_WRITE: if (snap_written) accept_state <= write_lost ? ACCEPT_IDLE : ACCEPT_REPLAY;
-        default: if (walk_done || walk_lost) accept_state <= ACCEPT_IDLE;
+        default: if (snap_written) accept_state <= ACCEPT_IDLE;
       endcase
     end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) replay_instrument <= '0;
-    else if (snap_written) replay_instrument <= done_instrument;
   end
 
   assign snap_write_valid = accept_state == ACCEPT_WRITE;
@@ -187,25 +201,119 @@ module rft_recov
   assign snap_write.bid = done_bid;
   assign snap_write.ask = done_ask;
 
-  // Replay from the pool
-  logic                     discard_valid;
-  logic [RFT_CHANNEL_W-1:0] discard_channel;
-  logic [    RFT_SEQ_W-1:0] discard_seq;
-
   // A gap expiry on the instrument's channel, or a new stale request for it,
-  // abandons the recovery at any step. During the write the handshake has to
-  // finish first, so the loss is remembered and the replay is skipped.
-  assign accept_instrument = accept_state == ACCEPT_REPLAY ? replay_instrument : done_instrument;
-  assign lost_now = (expiry_valid && regs.inst_channel[accept_instrument] == expiry_channel) ||
-      (stale_req_valid && stale_req.instrument == accept_instrument);
-  assign write_lost = snap_written && (accept_lost || lost_now);
-  assign walk_abandon = accept_state == ACCEPT_REPLAY && lost_now;
+  // cancels the recovery at any step. During the write the handshake has to
+  // finish first, so the loss is remembered and no replay is queued.
+  function automatic logic lost_for(input logic [RFT_INST_W-1:0] instrument);
+    return (expiry_valid && regs.inst_channel[instrument] == expiry_channel) ||
+        (stale_req_valid && stale_req.instrument == instrument);
+  endfunction
+
+  assign write_lost_now = lost_for(done_instrument);
+  assign write_lost = snap_written && (accept_lost || write_lost_now);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) accept_lost <= 1'b0;
     else if (snap_written) accept_lost <= 1'b0;
-    else if (lost_now && (take_start || take_accept || accept_state == ACCEPT_WRITE)) begin
+    else if (write_lost_now && (take_start || take_accept || accept_state == ACCEPT_WRITE)) begin
       accept_lost <= 1'b1;
+    end
+  end
+
+  // Replay queue
+  // Written snapshots wait here for their replay in arrival order. An
+  // instrument is queued at most once, so a queue as deep as the instrument
+  // count never holds a decision back.
+  typedef struct packed {
+    logic [RFT_INST_W-1:0] instrument;
+    logic [RFT_SEQ_W-1:0]  seq;
+  } replay_job_t;
+
+  logic        queue_push;
+  replay_job_t queue_job;
+  logic        queue_valid;
+  logic        queue_pop;
+  replay_job_t queue_head;
+
+  assign queue_push = snap_written && !write_lost;
+  assign queue_job  = '{instrument: done_instrument, seq: done_seq};
+
+  rft_recov_frame_fifo #(
+      .data_t(replay_job_t),
+      .DEPTH (INSTRUMENTS)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(queue_push),
+      .push_data(queue_job),
+      .full(queue_full),
+      .commit(queue_push),
+      .discard(1'b0),
+      .flush(1'b0),
+      .out_valid(queue_valid),
+      .out_ready(queue_pop),
+      .out_data(queue_head)
+  );
+
+  // Replay of one instrument at a time, from the pool
+  replay_state_e                     replay_state;
+  logic          [   RFT_INST_W-1:0] replay_instrument;
+  logic                              replay_begin;
+  logic                              replay_skip;
+  logic                              walk_abandon;
+  logic                              walk_done;
+  logic                              walk_lost;
+  logic                              replay_end;
+  logic          [  INSTRUMENTS-1:0] replay_clear;
+  logic          [  INSTRUMENTS-1:0] cancel_set;
+  logic                              discard_valid;
+  logic          [RFT_CHANNEL_W-1:0] discard_channel;
+  logic          [    RFT_SEQ_W-1:0] discard_seq;
+
+  assign queue_pop = replay_state == REPLAY_IDLE && queue_valid;
+  assign replay_skip = queue_pop && (cancelled[queue_head.instrument[INST_INDEX_W-1:0]] || lost_for(
+      queue_head.instrument
+  ));
+  assign replay_begin = queue_pop && !replay_skip;
+  assign walk_abandon = replay_state == REPLAY_POOL && lost_for(replay_instrument);
+  assign replay_end = walk_done || walk_lost;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_state <= REPLAY_IDLE;
+      replay_instrument <= '0;
+    end else begin
+      if (queue_pop) replay_instrument <= queue_head.instrument;
+      case (replay_state)
+        REPLAY_IDLE: if (replay_begin) replay_state <= REPLAY_POOL;
+        default: if (replay_end) replay_state <= REPLAY_IDLE;
+      endcase
+    end
+  end
+
+  // A queued replay whose cause of loss arrives is marked, and dropped when it
+  // reaches the head of the queue
+  always_comb begin
+    replay_clear = '0;
+    cancel_set   = '0;
+    if (replay_skip) replay_clear[queue_head.instrument[INST_INDEX_W-1:0]] = 1'b1;
+    if (replay_end) replay_clear[replay_instrument[INST_INDEX_W-1:0]] = 1'b1;
+    for (int unsigned i = 0; i < INSTRUMENTS; i++) begin
+      if (expiry_valid && regs.inst_channel[i] == expiry_channel) cancel_set[i] = 1'b1;
+    end
+    if (stale_req_valid) cancel_set[stale_req.instrument[INST_INDEX_W-1:0]] = 1'b1;
+    cancel_set = cancel_set & replaying;
+    if (replay_state != REPLAY_IDLE) cancel_set[replay_instrument[INST_INDEX_W-1:0]] = 1'b0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replaying <= '0;
+      cancelled <= '0;
+    end else begin
+      replaying <= replaying & ~replay_clear;
+      cancelled <= (cancelled | cancel_set) & ~replay_clear;
+      if (queue_push) replaying[done_instrument[INST_INDEX_W-1:0]] <= 1'b1;
     end
   end
 
@@ -216,9 +324,9 @@ module rft_recov
       .rst_n(rst_n),
       .push_valid(pool_push_valid),
       .push(pool_push),
-      .walk_start(snap_written && !write_lost),
-      .walk_instrument(done_instrument),
-      .walk_seq(done_seq),
+      .walk_start(replay_begin),
+      .walk_instrument(queue_head.instrument),
+      .walk_seq(queue_head.seq),
       .walk_abandon(walk_abandon),
       .walk_done(walk_done),
       .walk_lost(walk_lost),
