@@ -167,6 +167,8 @@ module rft_top
   logic                                                         pool_push_valid;
   rft_cls_t                                                     pool_push;
   logic                                                         touch_valid;
+  logic                                                         unfail_valid;
+  logic               [         RFT_INST_W-1:0]                 unfail_instrument;
   rft_cls_t                                                     touch;
   rft_tags_t                                                    spec_tags;
 
@@ -377,6 +379,8 @@ module rft_top
       .pool_push(pool_push),
       .touch_valid(touch_valid),
       .touch(touch),
+      .unfail_valid(unfail_valid),
+      .unfail_instrument(unfail_instrument),
       .mirror_read(mirror_read),
       .mirror_instrument(mirror_instrument),
       .mirror_rsp(mirror_rsp),
@@ -422,6 +426,8 @@ module rft_top
       .stale_event_valid(stale_event_valid),
       .stale_event(stale_event),
       .journal_applied(journal_applied),
+      .unfail_valid(unfail_valid),
+      .unfail_instrument(unfail_instrument),
       .snap_write_valid(snap_write_valid),
       .snap_write_ready(snap_write_ready),
       .snap_write(snap_write),

@@ -70,6 +70,8 @@ module rft_book
     output rft_cls_t                                  pool_push,
     output logic                                      touch_valid,
     output rft_cls_t                                  touch,
+    output logic                                      unfail_valid,
+    output logic            [         RFT_INST_W-1:0] unfail_instrument,
 
     // Job reads of the mirrors
     input  logic            [SLOTS-1:0]                 mirror_read,
@@ -604,6 +606,8 @@ module rft_book
       .rewind(rewind),
       .touch_valid(touch_valid),
       .touch(touch),
+      .unfail_valid(unfail_valid),
+      .unfail_instrument(unfail_instrument),
       .redo_valid(redo_valid),
       .redo_ready(redo_ready),
       .redo(redo)

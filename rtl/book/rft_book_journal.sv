@@ -64,20 +64,22 @@ module rft_book_journal
     output logic           [RFT_INSTRUMENTS_MAX-1:0] journal_applied,
 
     // Rollback
-    input  logic               cls_pending,
-    input  logic               pipe_idle,
-    output logic               hold,
-    output logic               rollback_active,
-    output logic               rollback_start,
-    output logic               undo_valid,
-    output rft_journal_entry_t undo_entry,
-    output logic               rewind_valid,
-    output rft_seq_event_t     rewind,
-    output logic               touch_valid,
-    output rft_cls_t           touch,
-    output logic               redo_valid,
-    input  logic               redo_ready,
-    output rft_cls_t           redo
+    input  logic                                cls_pending,
+    input  logic                                pipe_idle,
+    output logic                                hold,
+    output logic                                rollback_active,
+    output logic                                rollback_start,
+    output logic                                undo_valid,
+    output rft_journal_entry_t                  undo_entry,
+    output logic                                rewind_valid,
+    output rft_seq_event_t                      rewind,
+    output logic                                touch_valid,
+    output rft_cls_t                            touch,
+    output logic                                unfail_valid,
+    output logic               [RFT_INST_W-1:0] unfail_instrument,
+    output logic                                redo_valid,
+    input  logic                                redo_ready,
+    output rft_cls_t                            redo
 );
 
   localparam int unsigned DEPTH = CFG.journal_depth;
@@ -609,6 +611,7 @@ module rft_book_journal
       pool_push_valid <= 1'b0;
       rewind_valid    <= 1'b0;
       touch_valid     <= 1'b0;
+      unfail_valid    <= 1'b0;
     end else begin
       // A bad frame's shadows left outside the walk are just dropped
       retire_valid <= retire_now && front_good && (front_entry.kind != RFT_JOURNAL_SHADOW);
@@ -618,16 +621,18 @@ module rft_book_journal
           stale[front_entry.cls.msg.instrument[INST_ADDR_W-1:0]]));
       rewind_valid <= (state == WALK_BACK) && pop && (front_entry.kind != RFT_JOURNAL_SHADOW);
       touch_valid <= undo_valid;
+      unfail_valid <= (state == WALK_BACK) && pop && (front_entry.kind == RFT_JOURNAL_FAILED);
     end
   end
 
   always_ff @(posedge clk) begin
-    retire.channel <= front_entry.cls.channel;
-    retire.seq     <= front_entry.cls.msg.seq;
-    pool_push      <= front_entry.cls;
-    rewind.channel <= front_entry.cls.channel;
-    rewind.seq     <= front_entry.cls.msg.seq;
-    touch          <= front_entry.cls;
+    retire.channel    <= front_entry.cls.channel;
+    retire.seq        <= front_entry.cls.msg.seq;
+    pool_push         <= front_entry.cls;
+    rewind.channel    <= front_entry.cls.channel;
+    rewind.seq        <= front_entry.cls.msg.seq;
+    touch             <= front_entry.cls;
+    unfail_instrument <= front_entry.cls.msg.instrument[RFT_INST_W-1:0];
   end
 
   // Speculative tags

@@ -43,13 +43,12 @@ module rft_recov
 
     output logic             [RFT_INSTRUMENTS_MAX-1:0] stale,
     input  logic                                       stale_req_valid,
-    // The cause only matters to the counters in rft_book
-    /* verilator lint_off UNUSEDSIGNAL */
     input  rft_stale_req_t                             stale_req,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                       stale_event_valid,
     output rft_stale_event_t                           stale_event,
     input  logic             [RFT_INSTRUMENTS_MAX-1:0] journal_applied,
+    input  logic                                       unfail_valid,
+    input  logic             [         RFT_INST_W-1:0] unfail_instrument,
 
     output logic            snap_write_valid,
     input  logic            snap_write_ready,
@@ -364,6 +363,7 @@ module rft_recov
 
   // Stale map
   logic [ INSTRUMENTS-1:0] stale_map;
+  logic [ INSTRUMENTS-1:0] sticky;
   logic [ INSTRUMENTS-1:0] set_mask;
   logic [ INSTRUMENTS-1:0] clear_mask;
   logic [ INSTRUMENTS-1:0] stale_next;
@@ -379,6 +379,26 @@ module rft_recov
     end
     if (stale_req_valid) set_mask[stale_req.instrument[INST_INDEX_W-1:0]] = 1'b1;
     if (walk_done) clear_mask[replay_instrument[INST_INDEX_W-1:0]] = 1'b1;
+    if (unfail_valid && !sticky[unfail_instrument[INST_INDEX_W-1:0]]) begin
+      clear_mask[unfail_instrument[INST_INDEX_W-1:0]] = 1'b1;
+    end
+  end
+
+  // Stale marks that a rollback must leave alone
+  // An undone integrity failure clears its own mark, unless an expiry or a
+  // double-bit error has made the instrument stale since.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sticky <= '0;
+    end else begin
+      for (int unsigned i = 0; i < INSTRUMENTS; i++) begin
+        if (expiry_valid && regs.inst_channel[i] == expiry_channel) sticky[i] <= 1'b1;
+        else if (stale_req_valid && stale_req.cause == RFT_STALE_ECC &&
+                 stale_req.instrument[INST_INDEX_W-1:0] == INST_INDEX_W'(i))
+          sticky[i] <= 1'b1;
+        else if (clear_mask[i]) sticky[i] <= 1'b0;
+      end
+    end
   end
 
   // A set and a clear of one instrument in the same cycle leave it stale

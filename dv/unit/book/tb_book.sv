@@ -64,6 +64,8 @@ module tb_book;
   rft_cls_t pool_push;
   logic touch_valid;
   rft_cls_t touch;
+  logic unfail_valid;
+  logic [RFT_INST_W-1:0] unfail_instrument;
   logic [SLOTS-1:0] mirror_read = '0;
   logic [SLOTS-1:0][RFT_INST_W-1:0] mirror_instrument = '0;
   rft_mirror_rsp_t [SLOTS-1:0] mirror_rsp;
@@ -123,6 +125,8 @@ module tb_book;
       .pool_push(pool_push),
       .touch_valid(touch_valid),
       .touch(touch),
+      .unfail_valid(unfail_valid),
+      .unfail_instrument(unfail_instrument),
       .mirror_read(mirror_read),
       .mirror_instrument(mirror_instrument),
       .mirror_rsp(mirror_rsp),
@@ -190,6 +194,7 @@ module tb_book;
   // Rollback expectations
   rft_seq_event_t expect_rewind[$];
   rft_cls_t expect_touch[$];
+  int expect_unfail[$];
   rft_cls_t expect_redo[$];
   rft_cls_t redo_cls_queue[$];
   bit [7:0] bad_tags[2][$];
@@ -355,6 +360,7 @@ module tb_book;
         e.seq = item.entry.msg.seq;
         expect_rewind.push_back(e);
       end
+      if (item.kind == RFT_JOURNAL_FAILED) expect_unfail.push_back(i);
       if (item.kind == RFT_JOURNAL_APPLIED) begin
         expect_touch.push_back(item.entry);
         book[i][s] = item.row_before;
@@ -543,6 +549,11 @@ module tb_book;
                ));
       end
     end
+    if (unfail_valid) begin
+      if (expect_unfail.size() == 0) fail("unexpected undo of a failed entry");
+      else if (int'(unfail_instrument) != expect_unfail.pop_front())
+        fail("undone failed entry names the wrong instrument");
+    end
     if (touch_valid) begin
       if (expect_touch.size() == 0) fail("unexpected touch");
       else if (touch !== expect_touch.pop_front()) fail("touch payload");
@@ -559,6 +570,7 @@ module tb_book;
       while (expect_redo.size() > 0 && expect_redo[0].source != RFT_SRC_DRAIN &&
              frame_bad[expect_redo[0].line][expect_redo[0].tag])
       void'(expect_redo.pop_front());
+      if (expect_unfail.size() != 0) fail("undo of a failed entry missing");
       if (expect_rewind.size() != 0 || expect_touch.size() != 0 || expect_redo.size() != 0)
         fail($sformatf(
              "rollback ended with %0d rewinds, %0d touches, %0d redos missing",
@@ -941,6 +953,7 @@ module tb_book;
     journal_serial.delete();
     expect_rewind.delete();
     expect_touch.delete();
+    expect_unfail.delete();
     expect_redo.delete();
     redo_cls_queue.delete();
     redo_promote = 0;
@@ -1455,6 +1468,14 @@ module tb_book;
     end_frame(0, 0);
     wait_idle();
     if (count_rollback != 10) fail($sformatf("%0d rollbacks counted, expected 10", count_rollback));
+
+    // An integrity failure inside a bad frame is reported when the walk undoes it
+    apply(RFT_OP_DELETE, 3, BID, 9, 0, 0);
+    apply(RFT_OP_ADD, 2, ASK, 0, 110, 3);
+    wait_idle();
+    end_frame(0, 0);
+    wait_idle();
+    if (count_rollback != 11) fail("rollback of a failed entry not counted");
     end_test();
   endtask
 
