@@ -213,6 +213,13 @@ both are high.
        and snapshot writes leave
    * - ``pool_push_valid``, ``pool_push``
      - a retired buffered entry for the replay pool
+   * - ``pool_push_now``, ``pool_push_now_instrument``
+     - an entry retires into the pool in this cycle and is pushed in the next
+   * - ``scan_valid``, ``scan_instrument``, ``scan_seq``, ``scan_done``
+     - the journal step of a replay, and its end once the instrument's last
+       buffered entry is converted
+   * - ``unfail_valid``, ``unfail_instrument``
+     - the back walk undid an entry that failed the integrity check
    * - ``touch_valid``, ``touch``
      - a row undone by a rollback, so that its spreads are recomputed
    * - ``mirror_read``, ``mirror_instrument``, ``mirror_rsp``
@@ -310,6 +317,58 @@ the next instrument and drops its kept flag once C of its channel has passed
 the kept S, so no comparison spans more than 2^31. Note that every apply has a
 sequence at or above C, so keeping S a little longer than needed changes
 nothing.
+
+Replay into the journal
+-----------------------
+
+When the pool walk of a replay has finished, ``rft_recov`` asks the book to
+scan the journal (``scan_valid`` with the instrument and S). The journal reads
+one entry per cycle from its oldest entry to its newest written one. The scan
+shares the entry RAM's read port with the retirement prefetch and takes it
+first. Each buffered entry of the instrument above S is held and enters the
+update pipeline as a replay in a free slot. Its outcome comes back from stage
+3. An entry that applied is marked converted, and the word that it overwrote
+goes into a RAM of its own, so that an undo can restore it. An entry that
+failed the integrity check is marked failed. The marks are flops per journal
+index and are cleared when the slot is written again. A converted entry reads
+as applied for the undo, the snapshot refusal and retirement, and it retires
+as final, never into the pool.
+
+Three orderings need care.
+
+* The pool walk does not finish in a cycle in which the journal retires an
+  entry of the same instrument into the pool (``pool_push_now``), because that
+  entry reaches the pool one cycle later. From the first scan cycle on, the
+  head never retires an entry that the scan has not passed or whose
+  conversion is still in the pipeline. Retirement only waits while the scan
+  waits for a book slot.
+* The scan finishes once it has passed every written entry, with no
+  conversion in flight and no apply of the instrument on its way to the
+  journal. In that cycle and the next the book already treats the instrument
+  as valid at its entry stage, so that a live apply entering then is applied
+  and not buffered behind the replay. ``rft_recov`` clears the stale bit on
+  ``scan_done``.
+* The first conversion that fails stops the scan, and a conversion right
+  behind it in the pipeline leaves its entry buffered and the book alone. The
+  stale request of the failure then cancels the replay.
+
+The scan pauses while a rollback runs. If the walk starts at or before the
+oldest entry that the scan has not finished with, the scan resumes from the
+walk's first entry, because the forward walk writes that range again.
+Undoing a converted entry raises a stale request with the integrity cause,
+which cancels the replay (or makes the instrument stale again if the replay
+has ended) and raises F to C - 1.
+
+For example, with X stale and its entries 10 to 12 buffered in an open frame,
+a snapshot with S = 10 replays nothing from the pool. The scan then converts
+11 and 12 in place, and X turns valid once the conversion of 12 has landed. If the frame later ends bad, the back walk undoes 12 and 11 with their
+saved words and X goes stale again.
+
+An integrity failure also marks its instrument stale, and the back walk
+reports every failed entry that it undoes (``unfail_valid``). ``rft_recov``
+then clears the mark, unless a gap expiry or a double-bit error has marked the
+instrument since. Those two causes set a sticky bit per instrument, which is
+cleared when the instrument turns valid.
 
 Error injection
 ---------------

@@ -168,6 +168,12 @@ module rft_top
   rft_cls_t                                                     pool_push;
   logic                                                         touch_valid;
   logic                                                         unfail_valid;
+  logic                                                         pool_push_now;
+  logic               [         RFT_INST_W-1:0]                 pool_push_now_instrument;
+  logic                                                         scan_valid;
+  logic               [         RFT_INST_W-1:0]                 scan_instrument;
+  logic               [          RFT_SEQ_W-1:0]                 scan_seq;
+  logic                                                         scan_done;
   logic               [         RFT_INST_W-1:0]                 unfail_instrument;
   rft_cls_t                                                     touch;
   rft_tags_t                                                    spec_tags;
@@ -381,6 +387,12 @@ module rft_top
       .touch(touch),
       .unfail_valid(unfail_valid),
       .unfail_instrument(unfail_instrument),
+      .pool_push_now(pool_push_now),
+      .pool_push_now_instrument(pool_push_now_instrument),
+      .scan_valid(scan_valid),
+      .scan_instrument(scan_instrument),
+      .scan_seq(scan_seq),
+      .scan_done(scan_done),
       .mirror_read(mirror_read),
       .mirror_instrument(mirror_instrument),
       .mirror_rsp(mirror_rsp),
@@ -436,6 +448,12 @@ module rft_top
       .replay(replay),
       .pool_push_valid(pool_push_valid),
       .pool_push(pool_push),
+      .pool_push_now(pool_push_now),
+      .pool_push_now_instrument(pool_push_now_instrument),
+      .scan_valid(scan_valid),
+      .scan_instrument(scan_instrument),
+      .scan_seq(scan_seq),
+      .scan_done(scan_done),
       .counts(recov_counts)
   );
 

@@ -68,6 +68,12 @@ module rft_book
     input  rft_cls_t                                  replay,
     output logic                                      pool_push_valid,
     output rft_cls_t                                  pool_push,
+    output logic                                      pool_push_now,
+    output logic            [         RFT_INST_W-1:0] pool_push_now_instrument,
+    input  logic                                      scan_valid,
+    input  logic            [         RFT_INST_W-1:0] scan_instrument,
+    input  logic            [          RFT_SEQ_W-1:0] scan_seq,
+    output logic                                      scan_done,
     output logic                                      touch_valid,
     output rft_cls_t                                  touch,
     output logic                                      unfail_valid,
@@ -101,13 +107,18 @@ module rft_book
     OP_UNDO
   } op_kind_e;
 
+  localparam int unsigned JOURNAL_INDEX_W = rft_clog2(CFG.journal_depth);
+
+  // A replay that converts a journal entry carries the entry's index
   typedef struct packed {
-    logic [INST_ADDR_W-1:0] instrument;
-    logic                   stale;
-    rft_op_e                op;
-    logic                   side;
-    logic [RFT_LEVEL_W-1:0] level;
-    rft_level_t             word;
+    logic [INST_ADDR_W-1:0]     instrument;
+    logic                       stale;
+    logic                       convert;
+    logic [JOURNAL_INDEX_W-1:0] index;
+    rft_op_e                    op;
+    logic                       side;
+    logic [RFT_LEVEL_W-1:0]     level;
+    rft_level_t                 word;
   } stage_op_t;
 
   // A row write in flight or just done, both sides
@@ -119,30 +130,43 @@ module rft_book
   // ---------------------------------------------------------------------
   // Entry, one operation per cycle
 
-  logic                                 journal_full;
-  logic                                 journal_hold;
-  logic                                 undo_valid;
+  logic                                     journal_full;
+  logic                                     journal_hold;
+  logic                                     undo_valid;
   // Every undone entry is an applied one, so its kind is not read
   /* verilator lint_off UNUSEDSIGNAL */
-  rft_journal_entry_t                   undo_entry;
+  rft_journal_entry_t                       undo_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                 pipe_idle;
-  logic                                 rollback_start;
-  logic                                 take_journal;
-  logic                                 take_apply;
-  logic                                 take_replay;
-  logic                                 take_snap;
-  logic                                 take_scrub;
-  logic                                 snap_busy;
-  logic                                 scrub_any;
-  logic               [INST_ADDR_W-1:0] scrub_pick;
-  op_kind_e                             entry_kind;
-  op_kind_e                             s1_kind;
-  op_kind_e                             s2_kind;
-  stage_op_t                            entry;
-  stage_op_t                            s1_op;
-  stage_op_t                            s2_op;
-  rft_row_t           [            1:0] snap_hold;
+  logic                                     pipe_idle;
+  logic                                     rollback_start;
+  logic                                     take_journal;
+  logic                                     take_apply;
+  logic                                     take_replay;
+  logic                                     take_snap;
+  logic                                     take_scrub;
+  logic                                     snap_busy;
+  logic                                     scrub_any;
+  logic               [    INST_ADDR_W-1:0] scrub_pick;
+  op_kind_e                                 entry_kind;
+  op_kind_e                                 s1_kind;
+  op_kind_e                                 s2_kind;
+  stage_op_t                                entry;
+  stage_op_t                                s1_op;
+  stage_op_t                                s2_op;
+  rft_row_t           [                1:0] snap_hold;
+
+  logic                                     convert_valid;
+  logic                                     convert_ready;
+  rft_msg_t                                 convert;
+  logic               [JOURNAL_INDEX_W-1:0] convert_index;
+  logic                                     scan_finish;
+  // The sequence and the end-of-event flag of a replayed message are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  rft_msg_t                                 replay_msg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The pool and the journal scan never replay at the same time
+  assign replay_msg = convert_valid ? convert : replay.msg;
 
   // During a rollback only the classifier and the undo walk enter
   assign cls_ready = !journal_full && !journal_hold;
@@ -153,7 +177,16 @@ module rft_book
   assign snap_write_ready = !take_apply && !snap_busy && !rollback_active;
   assign take_snap = snap_write_valid && snap_write_ready;
   assign replay_ready = !take_apply && !take_snap && !rollback_active;
-  assign take_replay = replay_valid && replay_ready;
+  assign take_replay = (replay_valid || convert_valid) && replay_ready;
+  assign convert_ready = replay_ready;
+
+  // The instrument that a replay is about to turn valid is valid here from
+  // the cycle in which the journal scan finishes, so that no live apply
+  // entering meanwhile is buffered behind the replay
+  function automatic logic stale_at_entry(input logic [INST_ADDR_W-1:0] instrument);
+    return stale[instrument] && !((scan_finish || scan_done) &&
+                                  scan_instrument[INST_ADDR_W-1:0] == instrument);
+  endfunction
   assign take_scrub = scrub_any && !take_apply && !take_replay && !take_snap && !rollback_active;
 
   always_comb begin
@@ -163,7 +196,9 @@ module rft_book
       entry_kind = OP_APPLY;
       entry = '{
           instrument: cls.msg.instrument[INST_ADDR_W-1:0],
-          stale: stale[cls.msg.instrument[INST_ADDR_W-1:0]],
+          stale: stale_at_entry(cls.msg.instrument[INST_ADDR_W-1:0]),
+          convert: 1'b0,
+          index: '0,
           op: cls.msg.op,
           side: cls.msg.side,
           level: cls.msg.level,
@@ -172,18 +207,22 @@ module rft_book
     end else if (take_replay) begin
       entry_kind = OP_REPLAY;
       entry = '{
-          instrument: replay.msg.instrument[INST_ADDR_W-1:0],
+          instrument: replay_msg.instrument[INST_ADDR_W-1:0],
           stale: 1'b0,
-          op: replay.msg.op,
-          side: replay.msg.side,
-          level: replay.msg.level,
-          word: '{price: replay.msg.price, quantity: replay.msg.quantity}
+          convert: convert_valid,
+          index: convert_index,
+          op: replay_msg.op,
+          side: replay_msg.side,
+          level: replay_msg.level,
+          word: '{price: replay_msg.price, quantity: replay_msg.quantity}
       };
     end else if (undo_valid) begin
       entry_kind = OP_UNDO;
       entry = '{
           instrument: undo_entry.cls.msg.instrument[INST_ADDR_W-1:0],
           stale: 1'b0,
+          convert: 1'b0,
+          index: '0,
           op: undo_entry.cls.msg.op,
           side: undo_entry.cls.msg.side,
           level: undo_entry.cls.msg.level,
@@ -431,6 +470,24 @@ module rft_book
 
   assign any_uncorrectable = |uncorrectable;
 
+  // Replay conversions
+  // The first conversion that fails stops the scan, and a conversion already
+  // behind it in the pipeline leaves its entry buffered and the book alone.
+  logic s2_convert;
+  logic s2_converted;
+  logic s2_convert_failed;
+  logic scan_stopped;
+
+  assign s2_convert = s2_kind == OP_REPLAY && s2_op.convert && !scan_stopped;
+  assign s2_converted = s2_convert && !any_uncorrectable && op_ok;
+  assign s2_convert_failed = s2_convert && !any_uncorrectable && !op_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) scan_stopped <= 1'b0;
+    else if (scan_start) scan_stopped <= 1'b0;
+    else if (s2_convert && !s2_converted) scan_stopped <= 1'b1;
+  end
+
   always_comb begin
     s2_write            = '0;
     s2_we               = '0;
@@ -442,15 +499,32 @@ module rft_book
     report_errors       = 1'b0;
 
     unique case (s2_kind)
-      OP_APPLY, OP_REPLAY: begin
-        // A replay runs while its instrument is still stale, so its errors are reported anyway
-        report_errors = (s2_kind == OP_REPLAY) || !s2_op.stale;
-        if (s2_kind == OP_APPLY && s2_op.stale) begin
+      OP_REPLAY: begin
+        if (s2_op.convert && scan_stopped) begin
+          s2_journal_kind = RFT_JOURNAL_BUFFERED;
+        end else begin
+          report_errors = 1'b1;
+          if (any_uncorrectable) begin
+            s2_journal_kind = RFT_JOURNAL_BUFFERED;
+            s2_stale_ecc    = 1'b1;
+          end else if (!op_ok) begin
+            s2_journal_kind    = RFT_JOURNAL_FAILED;
+            s2_stale_integrity = 1'b1;
+          end else begin
+            s2_journal_kind = RFT_JOURNAL_APPLIED;
+            s2_we[s2_op.side] = 1'b1;
+            s2_write.row[s2_op.side] = op_result;
+          end
+        end
+      end
+      OP_APPLY: begin
+        report_errors = !s2_op.stale;
+        if (s2_op.stale) begin
           s2_journal_kind = RFT_JOURNAL_BUFFERED;
         end else if (any_uncorrectable) begin
           s2_journal_kind = RFT_JOURNAL_BUFFERED;
           s2_stale_ecc    = 1'b1;
-        end else if (s2_kind == OP_APPLY && s2_held) begin
+        end else if (s2_held) begin
           s2_journal_kind = RFT_JOURNAL_HELD;
         end else if (!op_ok) begin
           s2_journal_kind    = RFT_JOURNAL_FAILED;
@@ -501,12 +575,15 @@ module rft_book
   // ---------------------------------------------------------------------
   // Stage 3: encode and write every copy
 
-  logic                     s3_journal;
-  rft_journal_entry_t       s3_entry;
-  logic                     s3_stale_ecc;
-  logic                     s3_stale_integrity;
-  logic                     s3_scrub;
-  logic               [1:0] s3_corrected_count;
+  logic                                     s3_journal;
+  rft_journal_entry_t                       s3_entry;
+  logic                                     s3_stale_ecc;
+  logic                                     s3_stale_integrity;
+  logic                                     s3_scrub;
+  logic               [                1:0] s3_corrected_count;
+  logic                                     s3_convert;
+  logic                                     s3_converted;
+  logic               [JOURNAL_INDEX_W-1:0] s3_convert_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -517,6 +594,8 @@ module rft_book
       s3_stale_integrity <= 1'b0;
       s3_scrub           <= 1'b0;
       s3_corrected_count <= '0;
+      s3_convert         <= 1'b0;
+      s3_converted       <= 1'b0;
       write1_we          <= '0;
       write2_we          <= '0;
     end else begin
@@ -527,6 +606,8 @@ module rft_book
       s3_stale_integrity <= s2_stale_integrity;
       s3_scrub           <= s2_scrub;
       s3_corrected_count <= s2_corrected_count;
+      s3_convert         <= s2_converted || s2_convert_failed;
+      s3_converted       <= s2_converted;
       write1_we          <= s3_we;
       write2_we          <= write1_we;
     end
@@ -538,6 +619,7 @@ module rft_book
     s3_entry.cls        <= s2_cls;
     s3_entry.kind       <= (s2_cls.cls == RFT_CLS_APPLY) ? s2_journal_kind : RFT_JOURNAL_SHADOW;
     s3_entry.saved      <= op_saved;
+    s3_convert_index    <= s2_op.index;
     write1.instrument   <= s3_write.instrument;
     write1.row          <= s3_write.row;
     write2_row          <= write1.row;
@@ -558,7 +640,11 @@ module rft_book
   // ---------------------------------------------------------------------
   // Journal
 
-  logic kill_full;
+  logic                  kill_full;
+  logic                  scan_pipe_busy;
+  logic                  scan_start;
+  logic                  undo_converted_valid;
+  logic [RFT_INST_W-1:0] undo_converted_instrument;
 
   rft_book_journal #(
       .CFG(CFG)
@@ -610,7 +696,43 @@ module rft_book
       .unfail_instrument(unfail_instrument),
       .redo_valid(redo_valid),
       .redo_ready(redo_ready),
-      .redo(redo)
+      .redo(redo),
+      .scan_valid(scan_valid),
+      .scan_instrument(scan_instrument),
+      .scan_seq(scan_seq),
+      .scan_pipe_busy(scan_pipe_busy),
+      .scan_stopped(scan_stopped),
+      .scan_start(scan_start),
+      .scan_finish(scan_finish),
+      .scan_done(scan_done),
+      .convert_valid(convert_valid),
+      .convert_ready(convert_ready),
+      .convert(convert),
+      .convert_index(convert_index),
+      .converted_valid(s3_convert),
+      .converted_index(s3_convert_index),
+      .converted_applied(s3_converted),
+      .converted_instrument(RFT_INST_W'(s3_write.instrument)),
+      .converted_saved(s3_entry.saved),
+      .undo_converted_valid(undo_converted_valid),
+      .undo_converted_instrument(undo_converted_instrument),
+      .pool_push_now(pool_push_now),
+      .pool_push_now_instrument(pool_push_now_instrument)
+  );
+
+  // An apply of the scanned instrument still on its way to the journal
+  // keeps the scan from finishing
+  function automatic logic scanned_apply(input logic journal, input rft_cls_e kind,
+                                         input logic [RFT_INST_W-1:0] instrument);
+    return journal && kind == RFT_CLS_APPLY && instrument == scan_instrument;
+  endfunction
+
+  assign scan_pipe_busy = scanned_apply(
+      s1_journal, s1_cls.cls, s1_cls.msg.instrument[RFT_INST_W-1:0]
+  ) || scanned_apply(
+      s2_journal, s2_cls.cls, s2_cls.msg.instrument[RFT_INST_W-1:0]
+  ) || scanned_apply(
+      s3_journal, s3_entry.cls.cls, s3_entry.cls.msg.instrument[RFT_INST_W-1:0]
   );
 
   assign pipe_idle = (entry_kind == OP_IDLE) && (s1_kind == OP_IDLE) && (s2_kind == OP_IDLE) &&
@@ -659,6 +781,8 @@ module rft_book
       .pipe_scrub(s3_scrub),
       .pipe_corrected_count(s3_corrected_count),
       .pipe_instrument(s3_write.instrument),
+      .undo_converted_valid(undo_converted_valid),
+      .undo_converted_instrument(undo_converted_instrument[INST_ADDR_W-1:0]),
       .mirror_stale(mirror_stale),
       .mirror_scrub(mirror_scrub),
       .mirror_corrected(mirror_corrected),

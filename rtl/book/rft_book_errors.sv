@@ -22,6 +22,10 @@ module rft_book_errors
     input logic [            1:0] pipe_corrected_count,
     input logic [INST_ADDR_W-1:0] pipe_instrument,
 
+    // A rollback undid an entry that a replay had converted
+    input logic                   undo_converted_valid,
+    input logic [INST_ADDR_W-1:0] undo_converted_instrument,
+
     // Events of the mirror slots
     input logic [SLOTS-1:0]                  mirror_stale,
     input logic [SLOTS-1:0]                  mirror_scrub,
@@ -77,6 +81,7 @@ module rft_book_errors
 
     if (pipe_stale_ecc) next_ecc[pipe_instrument] = 1'b1;
     if (pipe_stale_integrity) next_integrity[pipe_instrument] = 1'b1;
+    if (undo_converted_valid) next_integrity[undo_converted_instrument] = 1'b1;
     if (pipe_scrub) next_scrub[pipe_instrument] = 1'b1;
     for (int unsigned k = 0; k < SLOTS; k++) begin
       if (mirror_stale[k]) next_ecc[mirror_instrument[k]] = 1'b1;

@@ -3,12 +3,15 @@
 // operation overwrote or shifted out. The oldest entry retires once its frame
 // has ended good. A bad frame end starts the rollback walk: back from the
 // newest entry to the frame's oldest, undoing applied entries, then forward
-// over the same range, resubmitting the entries of other frames on redo.
+// over the same range, resubmitting the entries of other frames on redo. The
+// last step of a replay scans the journal from its oldest entry and hands the
+// instrument's buffered entries to the book, which converts them in place.
 module rft_book_journal
   import rft_pkg::*;
   import rft_book_pkg::*;
 #(
-    parameter rft_cfg_t CFG = RFT_CFG_CALENDAR
+    parameter rft_cfg_t CFG = RFT_CFG_CALENDAR,
+    localparam int unsigned IDX_W = rft_clog2(CFG.journal_depth)
 ) (
     input logic clk,
     // The assertions' disable iff also samples the reset
@@ -79,11 +82,33 @@ module rft_book_journal
     output logic               [RFT_INST_W-1:0] unfail_instrument,
     output logic                                redo_valid,
     input  logic                                redo_ready,
-    output rft_cls_t                            redo
+    output rft_cls_t                            redo,
+
+    // Replay into the journal
+    input  logic                        scan_valid,
+    input  logic       [RFT_INST_W-1:0] scan_instrument,
+    input  logic       [ RFT_SEQ_W-1:0] scan_seq,
+    input  logic                        scan_pipe_busy,
+    input  logic                        scan_stopped,
+    output logic                        scan_start,
+    output logic                        scan_finish,
+    output logic                        scan_done,
+    output logic                        convert_valid,
+    input  logic                        convert_ready,
+    output rft_msg_t                    convert,
+    output logic       [     IDX_W-1:0] convert_index,
+    input  logic                        converted_valid,
+    input  logic       [     IDX_W-1:0] converted_index,
+    input  logic                        converted_applied,
+    input  logic       [RFT_INST_W-1:0] converted_instrument,
+    input  rft_level_t                  converted_saved,
+    output logic                        undo_converted_valid,
+    output logic       [RFT_INST_W-1:0] undo_converted_instrument,
+    output logic                        pool_push_now,
+    output logic       [RFT_INST_W-1:0] pool_push_now_instrument
 );
 
   localparam int unsigned DEPTH = CFG.journal_depth;
-  localparam int unsigned IDX_W = rft_clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned TAGS = 2 ** CFG.tag_width;
   localparam int unsigned INSTRUMENTS = CFG.instruments;
@@ -92,6 +117,7 @@ module rft_book_journal
   localparam int unsigned PREFETCH_W = $clog2(PREFETCH + 1);
   localparam int unsigned BAD_DEPTH = 2;
   localparam int unsigned ENTRY_W = $bits(rft_journal_entry_t);
+  localparam int unsigned CONVERT_LAT = 3;
 
   typedef enum logic [2:0] {
     WALK_IDLE,
@@ -106,6 +132,7 @@ module rft_book_journal
   typedef struct packed {
     logic [IDX_W-1:0]   index;
     logic               dead;
+    rft_level_t         converted_saved;
     rft_journal_entry_t entry;
   } prefetch_t;
 
@@ -188,7 +215,23 @@ module rft_book_journal
   assign rollback_active = !normal;
   assign hold = (state == WALK_BACK) || (state == WALK_SETTLE);
 
-  // Entry RAM
+  // Replay scan state, used by the read port below
+  logic                     scan_running;
+  logic                     scan_issue;
+  logic       [  IDX_W-1:0] scan_index;
+  logic       [COUNT_W-1:0] scan_ahead;
+  logic                     scan_inflight;
+  logic       [  IDX_W-1:0] scan_inflight_index;
+  logic                     scan_match;
+
+  // Entry RAM, and the saved words of entries that a replay converted
+  logic       [  IDX_W-1:0] entry_read_addr;
+  rft_level_t               saved_read_data;
+  logic       [  DEPTH-1:0] converted;
+  logic       [  DEPTH-1:0] convert_failed;
+
+  assign entry_read_addr = scan_issue ? scan_index : read_index;
+
   rft_ram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH(ENTRY_W)
@@ -197,19 +240,34 @@ module rft_book_journal
       .write_enable(write_valid),
       .write_addr(write_index),
       .write_data(write_entry),
-      .read_enable(issue),
-      .read_addr(read_index),
+      .read_enable(issue || scan_issue),
+      .read_addr(entry_read_addr),
       .read_data(read_data)
   );
 
+  rft_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH($bits(rft_level_t))
+  ) u_converted_saved (
+      .clk(clk),
+      .write_enable(converted_valid && converted_applied),
+      .write_addr(converted_index),
+      .write_data(converted_saved),
+      .read_enable(issue),
+      .read_addr(read_index),
+      .read_data(saved_read_data)
+  );
+
   // Reads run ahead of their use through a small FIFO, from the head in
-  // normal operation and along the walk during a rollback
+  // normal operation and along the walk during a rollback. The replay scan
+  // takes the port first.
   always_comb begin
     issue = 1'b0;
     if (32'(prefetch_count) + 32'(inflight) <= PREFETCH - 2) begin
       if (normal) issue = 32'(written) > 32'(prefetch_count) + 32'(inflight);
       else if (state == WALK_BACK || state == WALK_FORWARD) issue = reads_left != '0;
     end
+    if (scan_issue) issue = 1'b0;
   end
 
   // Only the frame of an entry read back is looked at here
@@ -234,7 +292,7 @@ module rft_book_journal
       .rst_n(rst_n),
       .flush(prefetch_flush),
       .push(inflight),
-      .push_data({inflight_index, read_dead, read_data}),
+      .push_data({inflight_index, read_dead, saved_read_data, read_data}),
       .full(prefetch_full),
       .pop(pop),
       .pop_data(front),
@@ -242,7 +300,19 @@ module rft_book_journal
       .count(prefetch_count)
   );
 
-  assign front_entry = front.entry;
+  // A converted entry counts as applied, and one whose conversion failed as failed
+  logic front_converted;
+
+  assign front_converted = converted[front.index];
+  always_comb begin
+    front_entry = front.entry;
+    if (front_converted) begin
+      front_entry.kind  = RFT_JOURNAL_APPLIED;
+      front_entry.saved = front.converted_saved;
+    end else if (convert_failed[front.index]) begin
+      front_entry.kind = RFT_JOURNAL_FAILED;
+    end
+  end
 
 
   // Retirement of the oldest entry
@@ -254,7 +324,9 @@ module rft_book_journal
       good[front_entry.cls.line][tag_index(
       front_entry.cls.tag
   )];
-  assign retire_now = normal && !front_empty && front_ended;
+  logic scan_blocks_retire;
+
+  assign retire_now = normal && !front_empty && front_ended && !scan_blocks_retire;
 
   // Journal full kill
   // The oldest entry's frame is still open here, because an ended good frame
@@ -605,34 +677,41 @@ module rft_book_journal
   end
 
   // Retire and replay pool outputs
+  // A converted entry retires as final, even while its instrument is still stale
+  assign pool_push_now = retire_now && front_good && ((front_entry.kind == RFT_JOURNAL_BUFFERED) ||
+      (front_entry.kind == RFT_JOURNAL_FAILED) || ((front_entry.kind == RFT_JOURNAL_APPLIED ||
+      front_entry.kind == RFT_JOURNAL_HELD) && !front_converted &&
+      stale[front_entry.cls.msg.instrument[INST_ADDR_W-1:0]]));
+  assign pool_push_now_instrument = front_entry.cls.msg.instrument[RFT_INST_W-1:0];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      retire_valid    <= 1'b0;
-      pool_push_valid <= 1'b0;
-      rewind_valid    <= 1'b0;
-      touch_valid     <= 1'b0;
-      unfail_valid    <= 1'b0;
+      retire_valid         <= 1'b0;
+      pool_push_valid      <= 1'b0;
+      rewind_valid         <= 1'b0;
+      touch_valid          <= 1'b0;
+      unfail_valid         <= 1'b0;
+      undo_converted_valid <= 1'b0;
     end else begin
       // A bad frame's shadows left outside the walk are just dropped
       retire_valid <= retire_now && front_good && (front_entry.kind != RFT_JOURNAL_SHADOW);
-      pool_push_valid <= retire_now && front_good && ((front_entry.kind == RFT_JOURNAL_BUFFERED) ||
-          (front_entry.kind == RFT_JOURNAL_FAILED) || ((front_entry.kind == RFT_JOURNAL_APPLIED ||
-          front_entry.kind == RFT_JOURNAL_HELD) &&
-          stale[front_entry.cls.msg.instrument[INST_ADDR_W-1:0]]));
+      pool_push_valid <= pool_push_now;
       rewind_valid <= (state == WALK_BACK) && pop && (front_entry.kind != RFT_JOURNAL_SHADOW);
       touch_valid <= undo_valid;
-      unfail_valid <= (state == WALK_BACK) && pop && (front_entry.kind == RFT_JOURNAL_FAILED);
+      unfail_valid <= (state == WALK_BACK) && pop && (front.entry.kind == RFT_JOURNAL_FAILED);
+      undo_converted_valid <= (state == WALK_BACK) && pop && front_converted;
     end
   end
 
   always_ff @(posedge clk) begin
-    retire.channel    <= front_entry.cls.channel;
-    retire.seq        <= front_entry.cls.msg.seq;
-    pool_push         <= front_entry.cls;
-    rewind.channel    <= front_entry.cls.channel;
-    rewind.seq        <= front_entry.cls.msg.seq;
-    touch             <= front_entry.cls;
-    unfail_instrument <= front_entry.cls.msg.instrument[RFT_INST_W-1:0];
+    retire.channel            <= front_entry.cls.channel;
+    retire.seq                <= front_entry.cls.msg.seq;
+    pool_push                 <= front_entry.cls;
+    rewind.channel            <= front_entry.cls.channel;
+    rewind.seq                <= front_entry.cls.msg.seq;
+    touch                     <= front_entry.cls;
+    unfail_instrument         <= front_entry.cls.msg.instrument[RFT_INST_W-1:0];
+    undo_converted_instrument <= front_entry.cls.msg.instrument[RFT_INST_W-1:0];
   end
 
   // Speculative tags
@@ -671,6 +750,7 @@ module rft_book_journal
   logic [COUNT_W-1:0] applied_count[INSTRUMENTS];
   logic               applied_in;
   logic               applied_out;
+  logic               converted_in;
 
   // Failed and held entries count too, because their messages must still be
   // replayed after a snapshot
@@ -679,6 +759,7 @@ module rft_book_journal
   endfunction
 
   assign applied_in = write_valid && counts_as_applied(write_entry.kind);
+  assign converted_in = converted_valid;
   assign applied_out = (retire_now || (state == WALK_BACK && pop)) && counts_as_applied(
       front_entry.kind
   );
@@ -689,7 +770,8 @@ module rft_book_journal
     end else begin
       for (int unsigned i = 0; i < INSTRUMENTS; i++) begin
         applied_count[i] <= applied_count[i] + COUNT_W'(applied_in &&
-            (write_entry.cls.msg.instrument[INST_ADDR_W-1:0] == INST_ADDR_W'(i))) - COUNT_W'(
+            (write_entry.cls.msg.instrument[INST_ADDR_W-1:0] == INST_ADDR_W'(i))) + COUNT_W'(
+            converted_in && (converted_instrument[INST_ADDR_W-1:0] == INST_ADDR_W'(i))) - COUNT_W'(
             applied_out && (front_entry.cls.msg.instrument[INST_ADDR_W-1:0] == INST_ADDR_W'(i)));
       end
     end
@@ -698,6 +780,135 @@ module rft_book_journal
   always_comb begin
     journal_applied = '0;
     for (int unsigned i = 0; i < INSTRUMENTS; i++) journal_applied[i] = applied_count[i] != '0;
+  end
+
+  // Replay scan
+  // The scan starts at the oldest entry and reads one entry per cycle up to
+  // the newest written one. Every buffered entry of the instrument above the
+  // snapshot's S is held for the book, which converts it in place. The head
+  // never retires an entry that the scan has not passed or whose conversion
+  // is still in the pipeline, so none of them can leave for the pool.
+  logic     [ RFT_INST_W-1:0]            scan_inst;
+  logic     [  RFT_SEQ_W-1:0]            scan_floor;
+  logic                                  scan_hold;
+  logic     [      IDX_W-1:0]            scan_hold_index;
+  rft_msg_t                              scan_hold_msg;
+  logic     [    COUNT_W-1:0]            scan_unexamined;
+  logic     [      IDX_W-1:0]            scan_oldest;
+  logic     [CONVERT_LAT-1:0]            convert_pending;
+  logic     [CONVERT_LAT-1:0][IDX_W-1:0] convert_pending_index;
+  logic                                  convert_taken;
+  logic                                  front_converting;
+  logic                                  scan_moved;
+
+  assign scan_start = scan_valid && !scan_running && !scan_done;
+  assign scan_match = scan_inflight && (read_entry.cls.msg.instrument[RFT_INST_W-1:0] == scan_inst) &&
+      (read_entry.kind == RFT_JOURNAL_BUFFERED) && !converted[scan_inflight_index] &&
+      !convert_failed[scan_inflight_index] && rft_seq_lt(
+      scan_floor, read_entry.cls.msg.seq, CFG.seq_width
+  );
+  assign scan_unexamined = scan_ahead - COUNT_W'(scan_hold) - COUNT_W'(scan_inflight);
+  assign scan_issue = scan_running && scan_valid && normal && !scan_stopped && !scan_hold &&
+      !(scan_inflight && scan_match) && (scan_ahead != written);
+  assign scan_finish = scan_running && scan_valid && normal && !scan_stopped && !scan_hold &&
+      !scan_inflight && (scan_ahead == written) && (convert_pending == '0) && !scan_pipe_busy;
+
+  assign convert_valid = scan_running && scan_valid && scan_hold && normal && !scan_stopped;
+  assign convert = scan_hold_msg;
+  assign convert_index = scan_hold_index;
+  assign convert_taken = convert_valid && convert_ready;
+
+  always_comb begin
+    front_converting = 1'b0;
+    for (int unsigned k = 0; k < CONVERT_LAT; k++) begin
+      if (convert_pending[k] && convert_pending_index[k] == front.index) front_converting = 1'b1;
+    end
+  end
+
+  assign scan_blocks_retire = scan_start ||
+      (scan_running && (scan_unexamined == '0 || front_converting));
+
+  // The oldest entry that the scan has not finished with
+  always_comb begin
+    if (scan_hold) scan_oldest = scan_hold_index;
+    else if (scan_inflight) scan_oldest = scan_inflight_index;
+    else scan_oldest = scan_index;
+  end
+
+  assign scan_moved = rollback_start && start_walk;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_running <= 1'b0;
+      scan_done <= 1'b0;
+      scan_inst <= '0;
+      scan_floor <= '0;
+      scan_index <= '0;
+      scan_ahead <= '0;
+      scan_inflight <= 1'b0;
+      scan_inflight_index <= '0;
+      scan_hold <= 1'b0;
+      scan_hold_index <= '0;
+      convert_pending <= '0;
+      convert_pending_index <= '0;
+    end else begin
+      scan_done <= scan_finish;
+      convert_pending <= {convert_pending[CONVERT_LAT-2:0], convert_taken};
+      convert_pending_index <= {convert_pending_index[CONVERT_LAT-2:0], scan_hold_index};
+      scan_inflight <= scan_issue;
+      scan_inflight_index <= scan_index;
+      if (scan_start) begin
+        scan_running <= 1'b1;
+        scan_inst <= scan_instrument;
+        scan_floor <= scan_seq;
+        scan_index <= head_index;
+        scan_ahead <= '0;
+        scan_hold <= 1'b0;
+      end else if (!scan_valid || scan_finish) begin
+        scan_running <= 1'b0;
+        scan_hold <= 1'b0;
+      end else if (scan_moved) begin
+        // The walk rewrites the journal from its first entry on, so the scan
+        // goes back there if it had passed it, and reads every entry again
+        scan_hold <= 1'b0;
+        scan_inflight <= 1'b0;
+        if (first_offset < scan_unexamined) begin
+          scan_index <= start_first;
+          scan_ahead <= first_offset;
+        end else begin
+          scan_index <= scan_oldest;
+          scan_ahead <= scan_unexamined;
+        end
+      end else begin
+        if (scan_issue) scan_index <= advance(scan_index);
+        scan_ahead <= scan_ahead + COUNT_W'(scan_issue) - COUNT_W'(retire_now);
+        if (scan_inflight && scan_match) begin
+          scan_hold <= 1'b1;
+          scan_hold_index <= scan_inflight_index;
+        end else if (convert_taken) begin
+          scan_hold <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scan_inflight && scan_match) scan_hold_msg <= read_entry.cls.msg;
+  end
+
+  // Conversion marks, cleared when the entry is written again
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      converted <= '0;
+      convert_failed <= '0;
+    end else begin
+      if (write_valid) begin
+        converted[write_index] <= 1'b0;
+        convert_failed[write_index] <= 1'b0;
+      end
+      if (converted_valid && converted_applied) converted[converted_index] <= 1'b1;
+      if (converted_valid && !converted_applied) convert_failed[converted_index] <= 1'b1;
+    end
   end
 
 `ifndef SYNTHESIS

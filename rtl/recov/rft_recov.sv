@@ -2,8 +2,10 @@
 // per cycle, from a bitmap of unreported changes. Snapshots are checked in
 // rft_recov_snap and decided here against the channel state, one after the
 // other, without waiting for replays. An accepted one is written to the books
-// at once and queued, and the queue replays one instrument at a time from its
-// pool list, turning it valid in the cycle after its replay ends.
+// at once and queued. The queue replays one instrument at a time, first from
+// its pool list and then from its buffered entries still in the journal,
+// which the book scans and converts in place. The instrument turns valid in
+// the cycle after the scan reports that it has passed the newest of them.
 module rft_recov
   import rft_pkg::*;
 #(
@@ -50,14 +52,20 @@ module rft_recov
     input  logic                                       unfail_valid,
     input  logic             [         RFT_INST_W-1:0] unfail_instrument,
 
-    output logic            snap_write_valid,
-    input  logic            snap_write_ready,
-    output rft_snap_write_t snap_write,
-    output logic            replay_valid,
-    input  logic            replay_ready,
-    output rft_cls_t        replay,
-    input  logic            pool_push_valid,
-    input  rft_cls_t        pool_push,
+    output logic                             snap_write_valid,
+    input  logic                             snap_write_ready,
+    output rft_snap_write_t                  snap_write,
+    output logic                             replay_valid,
+    input  logic                             replay_ready,
+    output rft_cls_t                         replay,
+    input  logic                             pool_push_valid,
+    input  rft_cls_t                         pool_push,
+    input  logic                             pool_push_now,
+    input  logic            [RFT_INST_W-1:0] pool_push_now_instrument,
+    output logic                             scan_valid,
+    output logic            [RFT_INST_W-1:0] scan_instrument,
+    output logic            [ RFT_SEQ_W-1:0] scan_seq,
+    input  logic                             scan_done,
 
     output rft_recov_counts_t counts
 );
@@ -78,9 +86,10 @@ module rft_recov
     ACCEPT_WRITE
   } accept_state_e;
 
-  typedef enum logic {
+  typedef enum logic [1:0] {
     REPLAY_IDLE,
-    REPLAY_POOL
+    REPLAY_POOL,
+    REPLAY_JOURNAL
   } replay_state_e;
 
   function automatic logic seq_lt(input logic [RFT_SEQ_W-1:0] a, input logic [RFT_SEQ_W-1:0] b);
@@ -254,9 +263,11 @@ module rft_recov
       .out_data(queue_head)
   );
 
-  // Replay of one instrument at a time, from the pool
+  // Replay of one instrument at a time, from the pool and then from the journal
   replay_state_e                     replay_state;
   logic          [   RFT_INST_W-1:0] replay_instrument;
+  logic          [    RFT_SEQ_W-1:0] replay_seq;
+  logic                              scan_lost;
   logic                              replay_begin;
   logic                              replay_skip;
   logic                              walk_abandon;
@@ -275,17 +286,31 @@ module rft_recov
   ));
   assign replay_begin = queue_pop && !replay_skip;
   assign walk_abandon = replay_state == REPLAY_POOL && lost_for(replay_instrument);
-  assign replay_end = walk_done || walk_lost;
+  assign scan_lost = replay_state == REPLAY_JOURNAL && lost_for(replay_instrument);
+  assign replay_end = walk_lost || scan_done || scan_lost;
+
+  // The scan stops in the cycle that cancels it
+  assign scan_valid = replay_state == REPLAY_JOURNAL && !scan_lost;
+  assign scan_instrument = replay_instrument;
+  assign scan_seq = replay_seq;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       replay_state <= REPLAY_IDLE;
       replay_instrument <= '0;
+      replay_seq <= '0;
     end else begin
-      if (queue_pop) replay_instrument <= queue_head.instrument;
+      if (queue_pop) begin
+        replay_instrument <= queue_head.instrument;
+        replay_seq <= queue_head.seq;
+      end
       case (replay_state)
         REPLAY_IDLE: if (replay_begin) replay_state <= REPLAY_POOL;
-        default: if (replay_end) replay_state <= REPLAY_IDLE;
+        REPLAY_POOL: begin
+          if (walk_lost) replay_state <= REPLAY_IDLE;
+          else if (walk_done) replay_state <= REPLAY_JOURNAL;
+        end
+        default: if (scan_done || scan_lost) replay_state <= REPLAY_IDLE;
       endcase
     end
   end
@@ -327,6 +352,8 @@ module rft_recov
       .walk_instrument(queue_head.instrument),
       .walk_seq(queue_head.seq),
       .walk_abandon(walk_abandon),
+      .push_now(pool_push_now),
+      .push_now_instrument(pool_push_now_instrument),
       .walk_done(walk_done),
       .walk_lost(walk_lost),
       .replay_valid(replay_valid),
@@ -378,7 +405,7 @@ module rft_recov
       if (expiry_valid && regs.inst_channel[i] == expiry_channel) set_mask[i] = 1'b1;
     end
     if (stale_req_valid) set_mask[stale_req.instrument[INST_INDEX_W-1:0]] = 1'b1;
-    if (walk_done) clear_mask[replay_instrument[INST_INDEX_W-1:0]] = 1'b1;
+    if (scan_done) clear_mask[replay_instrument[INST_INDEX_W-1:0]] = 1'b1;
     if (unfail_valid && !sticky[unfail_instrument[INST_INDEX_W-1:0]]) begin
       clear_mask[unfail_instrument[INST_INDEX_W-1:0]] = 1'b1;
     end

@@ -22,6 +22,9 @@ module rft_recov_pool
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic [ RFT_SEQ_W-1:0] walk_seq,
     input  logic                  walk_abandon,
+    // An entry that the journal retires in this cycle reaches the pool in the next
+    input  logic                  push_now,
+    input  logic [RFT_INST_W-1:0] push_now_instrument,
     output logic                  walk_done,
     output logic                  walk_lost,
 
@@ -170,7 +173,8 @@ module rft_recov_pool
   assign walk_pop = walk_active && walk_have && !walk_drop &&
       (walk_skip || !replay_valid || replay_ready);
   assign walk_finish = walk_active && !walk_drop && !walk_have && !probe_have &&
-      !listed[walk_inst] && !replay_valid && !(do_push && push_instrument == walk_inst);
+      !listed[walk_inst] && !replay_valid && !(do_push && push_instrument == walk_inst) &&
+      !(push_now && inst_t'(push_now_instrument) == walk_inst);
 
   // A walk first reads the list's tail. When even the newest entry is at or
   // below the snapshot's sequence, the whole list is dropped at once instead

@@ -66,6 +66,10 @@ module tb_book;
   rft_cls_t touch;
   logic unfail_valid;
   logic [RFT_INST_W-1:0] unfail_instrument;
+  logic scan_valid = 1'b0;
+  logic [RFT_INST_W-1:0] scan_instrument = '0;
+  logic [31:0] scan_seq = '0;
+  logic scan_done;
   logic [SLOTS-1:0] mirror_read = '0;
   logic [SLOTS-1:0][RFT_INST_W-1:0] mirror_instrument = '0;
   rft_mirror_rsp_t [SLOTS-1:0] mirror_rsp;
@@ -127,6 +131,12 @@ module tb_book;
       .touch(touch),
       .unfail_valid(unfail_valid),
       .unfail_instrument(unfail_instrument),
+      .pool_push_now(),
+      .pool_push_now_instrument(),
+      .scan_valid(scan_valid),
+      .scan_instrument(scan_instrument),
+      .scan_seq(scan_seq),
+      .scan_done(scan_done),
       .mirror_read(mirror_read),
       .mirror_instrument(mirror_instrument),
       .mirror_rsp(mirror_rsp),
@@ -164,6 +174,7 @@ module tb_book;
     rft_cls_t          entry;
     rft_journal_kind_e kind;
     rft_row_t          row_before;
+    bit                converted;
   } journal_item_t;
   journal_item_t journal[$];
 
@@ -203,6 +214,8 @@ module tb_book;
   int redo_percent = 80;
   bit redo_promote = 0;
   int count_rollback = 0;
+  int scans_done = 0;
+  int conversions = 0;
   int redo_count = 0;
   int rewind_count = 0;
   int touch_count = 0;
@@ -508,7 +521,7 @@ module tb_book;
                  ));
         end
         to_pool = item.kind == RFT_JOURNAL_BUFFERED || item.kind == RFT_JOURNAL_FAILED ||
-            ((item.kind == RFT_JOURNAL_APPLIED || item.kind == RFT_JOURNAL_HELD) &&
+            ((item.kind == RFT_JOURNAL_APPLIED || item.kind == RFT_JOURNAL_HELD) && !item.converted &&
              stale_seen[item.entry.msg.instrument[RFT_INST_W-1:0]]);
         if (pool_push_valid !== to_pool)
           fail($sformatf(
@@ -526,6 +539,39 @@ module tb_book;
       end
     end else if (pool_push_valid) begin
       fail("pool_push without retire");
+    end
+
+    // The journal scan of a replay converts the instrument's buffered entries above S in order
+    if (scan_done) begin
+      int i = int'(scan_instrument);
+      scans_done++;
+      foreach (journal[j]) begin
+        rft_level_t saved;
+        rft_row_t row;
+        if (journal[j].kind != RFT_JOURNAL_BUFFERED || int'(journal[j].entry.msg.instrument) != i ||
+            !rft_seq_lt(scan_seq, journal[j].entry.msg.seq, 32))
+          continue;
+        row = book[i][journal[j].entry.msg.side];
+        if (!model_operation(
+                row,
+                journal[j].entry.msg.op,
+                journal[j].entry.msg.side,
+                int'(journal[j].entry.msg.level),
+                level_word(
+                    int'(journal[j].entry.msg.price), int'(journal[j].entry.msg.quantity)
+                ),
+                saved
+            )) begin
+          fail("a converted entry failed in the model");
+          break;
+        end
+        journal[j].row_before = book[i][journal[j].entry.msg.side];
+        journal[j].kind = RFT_JOURNAL_APPLIED;
+        journal[j].converted = 1;
+        book[i][journal[j].entry.msg.side] = row;
+        push_write(cycle, i, (journal[j].entry.msg.side == RFT_SIDE_BID) ? 2'b01 : 2'b10);
+        conversions++;
+      end
     end
 
     // Rollback: the walk that starts now, then its outputs
@@ -686,6 +732,7 @@ module tb_book;
       journal_item_t item;
       item.entry = cls;
       item.row_before = book[cls.msg.instrument[RFT_INST_W-1:0]][cls.msg.side];
+      item.converted = 0;
       if (cls.cls == RFT_CLS_APPLY) item.kind = model_update(cls.msg, 0, edge_p);
       else item.kind = RFT_JOURNAL_SHADOW;
       journal.push_back(item);
@@ -988,6 +1035,8 @@ module tb_book;
       end
     end
     clear_tallies();
+    scans_done = 0;
+    conversions = 0;
     retired = 0;
     pool_pushes = 0;
     repeat (3) @(negedge clk);
@@ -1620,6 +1669,72 @@ module tb_book;
     end_test();
   endtask
 
+  // The last step of a replay converts the instrument's buffered entries in the journal
+  task automatic replay_scan(int instrument, int seq);
+    int guard = 0;
+    int scans_before = scans_done;
+    scan_instrument = RFT_INST_W'(instrument);
+    scan_seq = 32'(seq);
+    scan_valid = 1'b1;
+    while (scans_done == scans_before && guard < 2000) begin
+      @(negedge clk);
+      guard++;
+    end
+    scan_valid = 1'b0;
+    if (guard >= 2000) fail("journal scan never finished");
+  endtask
+
+  task automatic test_journal_replay();
+    rft_cls_t first;
+    int retired_before;
+    int pushes_before;
+    begin_test("journal_replay");
+    snapshot(3, ladder(BID, 100, 6), ladder(ASK, 120, 6));
+    wait_idle();
+
+    // Buffered entries of a stale instrument among other traffic, frame still open
+    stale[3] = 1'b1;
+    first = make_cls(RFT_OP_DELETE, 3, BID, 0, 0, 0);
+    send(first);
+    apply(RFT_OP_ADD, 1, ASK, 0, 119, 2);
+    apply(RFT_OP_ADD, 3, BID, 0, 103, 4);
+    apply(RFT_OP_CHANGE, 3, ASK, 1, 122, 8);
+    apply(RFT_OP_DELETE, 2, BID, 0, 0, 0);
+    apply(RFT_OP_DELETE, 3, ASK, 0, 0, 0);
+    wait_idle();
+    snapshot(3, ladder(BID, 100, 5), ladder(ASK, 120, 5), int'(first.msg.seq));
+    wait_idle();
+    replay_scan(3, int'(first.msg.seq));
+    if (conversions != 3) fail($sformatf("%0d entries converted, expected 3", conversions));
+    stale[3] = 1'b0;
+    check_all_mirrors();
+    check_master();
+
+    // A bad end undoes the converted entries
+    end_frame(0, 0);
+    wait_idle();
+    check_all_mirrors();
+    check_master();
+    if (stale_integrity_seen[3] == 0) fail("undone conversion did not make the instrument stale");
+
+    // Converted entries of a stale instrument retire as final
+    stale[3] = 1'b1;
+    apply(RFT_OP_DELETE, 3, BID, 0, 0, 0);
+    apply(RFT_OP_DELETE, 3, ASK, 0, 0, 0);
+    wait_idle();
+    snapshot(3, ladder(BID, 80, 4), ladder(ASK, 140, 4), 0);
+    wait_idle();
+    replay_scan(3, 0);
+    retired_before = retired;
+    pushes_before = pool_pushes;
+    end_frame(0);
+    wait_idle();
+    if (retired != retired_before + 2 || pool_pushes != pushes_before)
+      fail("converted entries went to the pool");
+    stale[3] = 1'b0;
+    end_test();
+  endtask
+
   // Reset in the middle of traffic, then an operation in the first cycle after it
   task automatic test_reset_mid_traffic();
     begin_test("reset_mid_traffic");
@@ -1642,6 +1757,7 @@ module tb_book;
     test_reset_mid_traffic();
     test_rollback();
     test_held();
+    test_journal_replay();
     test_random(1, 3000);
     test_random(2, 3000);
     test_random(3, 3000);
