@@ -160,6 +160,7 @@ module rft_book
   rft_msg_t                                 convert;
   logic               [JOURNAL_INDEX_W-1:0] convert_index;
   logic                                     scan_finish;
+  logic                                     scan_start;
   // The sequence and the end-of-event flag of a replayed message are not needed
   /* verilator lint_off UNUSEDSIGNAL */
   rft_msg_t                                 replay_msg;
@@ -642,7 +643,6 @@ module rft_book
 
   logic                  kill_full;
   logic                  scan_pipe_busy;
-  logic                  scan_start;
   logic                  undo_converted_valid;
   logic [RFT_INST_W-1:0] undo_converted_instrument;
 
