@@ -298,6 +298,13 @@ replay. The running one is abandoned at once. A queued one is marked and
 dropped when it reaches the head, and until then a new snapshot for that
 instrument waits, so that the queue never holds two jobs for it.
 
+The pool also sweeps its ring at one slot per cycle, reading a second copy
+of the owner RAM. An entry that has fallen more than 2^30 behind its
+channel's C is marked dragged and counted as a pool discard. It stays in its
+list and in the ring, and a walk skips it like an entry at or below S. Every
+discard of a full pool is counted too, consumed entries included, except a
+slot that the sweep has already counted.
+
 For example, with four instruments that each have 256 buffered messages in the
 pool and whose snapshots arrive back to back, the first is valid about 280
 cycles after its snapshot, and each of the others waits for the replays ahead

@@ -467,7 +467,10 @@ never goes to the replay pool. An applied or held entry of an instrument that
 is stale when it retires goes to the replay pool. When the pool is full the
 oldest entry is discarded, and if no replay
 had used it, its channel's F rises to its sequence and any replay of its
-instrument is abandoned.
+instrument is abandoned. A pool entry whose sequence has fallen more than
+2^30 behind its channel's C is discarded too and counted (k = 31). A replay
+never needs it, because F is at least C - 2^30 and an accepted S is at least
+F.
 
 Books
 -----

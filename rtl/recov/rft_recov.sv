@@ -341,6 +341,13 @@ module rft_recov
     end
   end
 
+  logic [RFT_CHANNELS_MAX-1:0][RFT_SEQ_W-1:0] pool_commit;
+  logic                                       pool_discard_count;
+
+  always_comb begin
+    for (int unsigned c = 0; c < RFT_CHANNELS_MAX; c++) pool_commit[c] = channel_state[c].commit;
+  end
+
   rft_recov_pool #(
       .CFG(CFG)
   ) u_pool (
@@ -359,6 +366,8 @@ module rft_recov
       .replay_valid(replay_valid),
       .replay_ready(replay_ready),
       .replay(replay),
+      .commit(pool_commit),
+      .discard_count(pool_discard_count),
       .discard_valid(discard_valid),
       .discard_channel(discard_channel),
       .discard_seq(discard_seq)
@@ -538,7 +547,7 @@ module rft_recov
       counts.snap_ignored <= take_ignore;
       counts.snap_malformed <= snap_malformed;
       counts.snap_no_room <= snap_no_room;
-      counts.pool_discard <= discard_valid;
+      counts.pool_discard <= pool_discard_count;
       counts.window_drop <= window_drop;
     end
   end

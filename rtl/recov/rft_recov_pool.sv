@@ -32,6 +32,10 @@ module rft_recov_pool
     input  logic     replay_ready,
     output rft_cls_t replay,
 
+    // Commit points, for the drag bound of every channel
+    input logic [RFT_CHANNELS_MAX-1:0][RFT_SEQ_W-1:0] commit,
+
+    output logic                     discard_count,
     output logic                     discard_valid,
     output logic [RFT_CHANNEL_W-1:0] discard_channel,
     output logic [    RFT_SEQ_W-1:0] discard_seq
@@ -63,10 +67,12 @@ module rft_recov_pool
   ptr_t [INSTRUMENTS-1:0] head;
   ptr_t [INSTRUMENTS-1:0] tail;
   logic [INSTRUMENTS-1:0] listed;
+  logic [      DEPTH-1:0] dragged;
 
   assign oldest = write_ptr - used[PTR_W-1:0];
 
   logic   discard_live;
+  logic   discard_head;
   inst_t  discard_inst;
 
   // Oldest entry prefetch
@@ -164,7 +170,7 @@ module rft_recov_pool
 
   assign walk_entry = rft_cls_t'(walk_data);
   assign walk_link = link_walk_fixed ? link_walk_fix : link_walk_ram;
-  assign walk_skip = seq_le(walk_entry.msg.seq, walk_floor);
+  assign walk_skip = seq_le(walk_entry.msg.seq, walk_floor) || dragged[walk_addr];
   assign walk_tail = walk_addr == tail[walk_inst];
 
   // Dropping the head of the list being walked abandons the walk
@@ -285,13 +291,14 @@ module rft_recov_pool
   logic push_listed;
 
   // The oldest entry still matters only while it heads its instrument's list
-  assign discard_live = do_discard && listed[discard_inst] && head[discard_inst] == oldest;
+  assign discard_head = do_discard && listed[discard_inst] && head[discard_inst] == oldest;
+  assign discard_live = discard_head && !dragged[oldest];
   assign discard_inst = oldest_owner.instrument;
 
   always_comb begin
     logic emptied_by_discard;
     logic emptied_by_pop;
-    emptied_by_discard = discard_live && discard_inst == push_instrument &&
+    emptied_by_discard = discard_head && discard_inst == push_instrument &&
         tail[push_instrument] == oldest;
     emptied_by_pop = (walk_pop && walk_tail || probe_clear) && walk_inst == push_instrument;
     push_listed = listed[push_instrument] && !emptied_by_discard && !emptied_by_pop;
@@ -306,7 +313,7 @@ module rft_recov_pool
       used <= '0;
       listed <= '0;
     end else begin
-      if (discard_live && tail[discard_inst] == oldest) listed[discard_inst] <= 1'b0;
+      if (discard_head && tail[discard_inst] == oldest) listed[discard_inst] <= 1'b0;
       if (walk_pop && walk_tail || probe_clear) listed[walk_inst] <= 1'b0;
       if (do_push) begin
         write_ptr <= write_ptr + 1'b1;
@@ -319,7 +326,7 @@ module rft_recov_pool
   // List heads and tails are not reset, because listed says whether they
   // mean anything.
   always_ff @(posedge clk) begin
-    if (discard_live && tail[discard_inst] != oldest) head[discard_inst] <= oldest_link;
+    if (discard_head && tail[discard_inst] != oldest) head[discard_inst] <= oldest_link;
     if (walk_pop && !walk_tail) head[walk_inst] <= walk_link;
     if (do_push) begin
       tail[push_instrument] <= write_ptr;
@@ -329,6 +336,62 @@ module rft_recov_pool
 
   assign walk_done = walk_finish;
   assign walk_lost = walk_drop;
+
+  // Drag bound
+  // A sweep reads one ring slot per cycle from a copy of the owner RAM and
+  // drops an entry that has fallen more than 2^30 behind its channel's C, so
+  // that no serial comparison with it can wrap. A dropped entry stays in its
+  // list and in the ring, and a walk skips it. It is counted once, when it is
+  // dropped, and the sweep leaves a slot alone in a cycle that pushes or
+  // discards, to keep one count per cycle.
+  localparam logic [RFT_SEQ_W-1:0] DRAG = RFT_SEQ_W'(32'h4000_0000);
+
+  typedef struct packed {
+    logic [RFT_CHANNEL_W-1:0] channel;
+    logic [RFT_SEQ_W-1:0]     seq;
+  } age_t;
+
+  ptr_t sweep_ptr;
+  ptr_t sweep_read_ptr;
+  logic sweep_read;
+  age_t sweep_owner;
+  logic sweep_in_ring;
+  logic sweep_behind;
+  logic drag_drop;
+
+  rft_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH($bits(age_t))
+  ) u_owner_sweep (
+      .clk(clk),
+      .write_enable(do_push),
+      .write_addr(write_ptr),
+      .write_data(age_t'({push.channel, push.msg.seq})),
+      .read_enable(1'b1),
+      .read_addr(sweep_ptr),
+      .read_data(sweep_owner)
+  );
+
+  assign sweep_in_ring = (PTR_W + 1)'(sweep_read_ptr - oldest) < used;
+  assign sweep_behind = rft_seq_lt(sweep_owner.seq, commit[sweep_owner.channel] - DRAG, SEQ_W);
+  assign drag_drop = sweep_read && sweep_in_ring && sweep_behind && !dragged[sweep_read_ptr] &&
+      !do_push && !do_discard;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_ptr <= '0;
+      sweep_read_ptr <= '0;
+      sweep_read <= 1'b0;
+      dragged <= '0;
+    end else begin
+      sweep_ptr <= sweep_ptr + 1'b1;
+      sweep_read_ptr <= sweep_ptr;
+      // A slot written in the cycle of its read returns the old owner
+      sweep_read <= !(do_push && write_ptr == sweep_ptr);
+      if (drag_drop) dragged[sweep_read_ptr] <= 1'b1;
+      if (do_push) dragged[write_ptr] <= 1'b0;
+    end
+  end
 
   // Replay output
   always_ff @(posedge clk or negedge rst_n) begin
@@ -347,10 +410,12 @@ module rft_recov_pool
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       discard_valid <= 1'b0;
+      discard_count <= 1'b0;
       discard_channel <= '0;
       discard_seq <= '0;
     end else begin
       discard_valid <= discard_live;
+      discard_count <= (do_discard && !dragged[oldest]) || drag_drop;
       discard_channel <= oldest_owner.channel;
       discard_seq <= oldest_owner.seq;
     end
