@@ -258,6 +258,69 @@ both are high.
    * - ``kill``
      - the job met an uncorrectable error; no decision, no write
 
+Decision unit
+-------------
+
+``rft_dec`` compares the head of every job with the spread's buy and sell
+thresholds in the cycle the head arrives (cycle 12) and registers the
+candidates. In the next cycle the candidates are numbered, buy first, and
+checked against the squash windows. When the decision queue is empty and
+nothing of higher priority waits, the first live candidate goes straight into
+the output register, so the beat is on ``m_axis_dec`` in cycle 14. Every
+other live candidate goes into the 16-entry decision queue, which counts
+decisions waiting in the output register as well and drops what does not fit.
+
+A bad end on line A or B opens that line's squash window with the frame's
+tag. While it is open, every candidate and queued decision whose tag for the
+line is the squash tag or a later one is killed. Queued decisions keep their
+place with a kill bit and are discarded when they reach the head of the queue.
+The window stays open for 16 cycles, which covers a job issued just before the
+bad end, and for as long as ``rollback_active`` is high.
+
+Retracts
+~~~~~~~~
+
+Each line has a retract queue of two entries that is bypassed when it is
+empty. With ``m_axis_dec_tready`` high, line A's retract enters the output
+register in the cycle of the bad end and line B's in the same cycle or the
+next, so the beat is on the port by cycle 4 after the ``tlast`` beat.
+
+Under back-pressure we only keep the retracts that order entry needs. For
+each line the unit holds the tag of the open frame, taken from the frame start,
+and a flag that is set when a decision carrying that tag enters the output
+register. At the bad end the flag tells whether a decision of the frame has
+been presented. Anything of the frame still in the decision queue or the
+candidate stage is squashed, so a frame without the flag needs no retract.
+
+.. list-table:: Retract at a bad end
+   :header-rows: 1
+
+   * - line's retract queue
+     - decision presented
+     - retract
+   * - empty, output register free
+     - either
+     - enters the output register at once
+   * - empty, output register held
+     - either
+     - waits in the queue
+   * - not empty
+     - yes
+     - waits in the queue
+   * - not empty
+     - no
+     - left out
+
+A decision enters the output register only when both retract queues are
+empty, and a line never has two tagged frames without a verdict, so at most
+one waiting retract of a line has a presented decision. With the one that may
+have found the queue empty, two entries are enough for any ``tready`` pattern.
+The derivation is in the interface specification under "Retracts under
+back-pressure". The assertion ``retract_bound`` checks that every push finds a
+free entry and that a retract without a presented decision only enters an
+empty queue, and ``end_of_open_frame`` checks that every bad end belongs to the
+frame whose tag the unit holds.
+
 Book memories
 -------------
 

@@ -140,7 +140,8 @@ Ports
 The input lines are never back-pressured in operation, because a MAC cannot be
 stalled. ``m_axis_dec_tready`` and ``ladder_rsp_ready`` may be held low by the
 consumer. While ``m_axis_dec_tready`` is low, decisions queue and are dropped
-when the queue is full, notifications coalesce, and retracts wait.
+when the queue is full, notifications coalesce, and retracts wait or are left
+out as described under "Retracts under back-pressure".
 
 Frames on the market-data and snapshot lines
 --------------------------------------------
@@ -353,7 +354,9 @@ A bad frame end on line A or B does the following.
 
 1. A retract beat naming the line and the tag leaves on ``m_axis_dec`` within
    4 cycles of the ``tlast`` beat (or of the cycle in which the duration limit
-   ended the frame), unless ``m_axis_dec_tready`` is low.
+   ended the frame), unless ``m_axis_dec_tready`` is low. While it is low, the
+   retract can wait or be left out, as described under "Retracts under
+   back-pressure".
 2. Until the rollback has finished, no spread job is issued, and every
    decision whose tag for that line equals the retracted tag or comes after it
    is dropped, including those already queued.
@@ -626,9 +629,51 @@ modulo 2^32). Decisions with tag 0 for that line never depend on it.
 
 The output arbiter sends retracts first, then decisions, then notifications.
 The decision queue holds 16 decisions and drops a new one when full, which is
-counted. A retract is never dropped. Up to 32 retracts of each line can wait
-while ``m_axis_dec_tready`` is low, which order entry must not exceed. Each spread has at most one pending
-notification, which carries the latest version when it is sent.
+counted. Each spread has at most one pending notification, which carries the
+latest version when it is sent.
+
+Retracts under back-pressure
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A bad frame's retract is needed when a decision whose tag for the frame's line
+equals the frame's tag has been presented on ``m_axis_dec`` (``tvalid`` high)
+since the frame took its tag. Every other decision of the frame is squashed
+before it reaches the port, so order entry only has to cancel decisions that
+it has seen or is about to see. Retracts follow two rules:
+
+* a needed retract is always sent, whatever ``m_axis_dec_tready`` does;
+* a retract that is not needed is sent when no earlier retract of its line is
+  still waiting for the output register, and is left out otherwise. A retract
+  that is left out is not counted.
+
+With ``m_axis_dec_tready`` held high no retract waits more than one cycle, so
+every bad frame gets its retract within 4 cycles.
+
+However long ``m_axis_dec_tready`` stays low, at most two retracts of each
+line wait, and order entry needs no limit of its own. The bound follows from
+three properties of the block:
+
+* a decision enters the output register only when no retract of either line is
+  waiting;
+* a line gives a new frame its tag only after the previous frame's verdict, so
+  a line never has more than one tagged frame without a verdict;
+* a retract that is not needed waits only when it finds no other retract of
+  its line waiting.
+
+Suppose that needed retracts of frames F1 and then F2 of one line wait at the
+same time. F2's decision was presented after F2 took its tag, at a moment when
+no retract was waiting, so F1 ended after that moment and after F2 had
+started. The line would then have had two frames without a verdict. So at
+most one needed retract of a line waits, together with at most one that is not
+needed.
+
+For example, line A's frame with tag 7 has a decision in the output register
+when ``m_axis_dec_tready`` falls, and line A's frames with tags 8 to 40 end
+bad during a stall of 5,000 cycles. The retract of tag 7 waits. The retract of
+tag 8 has no presented decision and finds tag 7 waiting, so it is left out,
+and so are those of tags 9 to 40, whose decisions are all squashed in the
+decision queue. When ``m_axis_dec_tready`` rises, the decision leaves first
+and the retract of tag 7 follows it.
 
 Ladder read port
 ----------------
@@ -916,8 +961,8 @@ end-of-event message is accepted. With the array idle, the first decision beat
 of that event is on ``m_axis_dec`` (``tvalid`` high with ``m_axis_dec_tready``
 held high) no later than cycle 20 (24 in the ratio build), and every ladder of
 the recomputed spreads is readable from the ladder port with its new version
-no later than cycle 48. A retract beat leaves no later than 4 cycles after the
-``tlast`` beat of a bad frame. An instrument with 256 buffered incrementals is
+no later than cycle 48. With ``m_axis_dec_tready`` held high, a retract beat
+leaves no later than 4 cycles after the ``tlast`` beat of a bad frame. An instrument with 256 buffered incrementals is
 valid again no later than 600 cycles after the beat carrying its snapshot's
 last message. At line rate on both lines, with back-to-back messages that each
 change a top-ten level and every leg in up to three spreads, no message is lost

@@ -62,9 +62,11 @@ module rft_dec
   localparam int unsigned QUEUE_DEPTH = CFG.decision_queue_depth;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned HELD_W = QUEUE_COUNT_W + 1;
-  // Retracts only wait while tready is low. A tagged frame is at least six beats, so
-  // 32 per line cover about 200 cycles of back-pressure with every frame bad.
-  localparam int unsigned RETRACT_DEPTH = 32;
+  // A retract that no sent decision needs waits only in an empty queue, and at most one
+  // needed retract per line can wait, because a decision leaves only when both queues
+  // are empty and a line has one frame without a verdict at a time.
+  localparam int unsigned RETRACT_DEPTH = 2;
+  localparam int unsigned RETRACT_COUNT_W = $clog2(RETRACT_DEPTH + 1);
   // A job issued before the bad end reaches the head within 8 cycles; the window
   // stays open at least twice that, and longer while the rollback runs.
   localparam int unsigned SQUASH_CYCLES = 16;
@@ -85,83 +87,90 @@ module rft_dec
   } retract_t;
 
   // Threshold stage
-  rft_threshold_t                                             buy_threshold;
-  rft_threshold_t                                             sell_threshold;
-  logic                                                       buy_fire;
-  logic                                                       sell_fire;
-  logic               [RFT_DEC_QTY_W-1:0]                     buy_quantity;
-  logic               [RFT_DEC_QTY_W-1:0]                     sell_quantity;
+  rft_threshold_t                                              buy_threshold;
+  rft_threshold_t                                              sell_threshold;
+  logic                                                        buy_fire;
+  logic                                                        sell_fire;
+  logic               [RFT_DEC_QTY_W-1:0]                      buy_quantity;
+  logic               [RFT_DEC_QTY_W-1:0]                      sell_quantity;
 
   // Candidate stage
-  logic               [              1:0]                     candidate_fire;
-  logic               [ RFT_SPREAD_W-1:0]                     candidate_spread;
-  rft_tags_t                                                  candidate_tags;
-  logic               [              1:0][  RFT_IPRICE_W-1:0] candidate_price;
-  logic               [              1:0][ RFT_DEC_QTY_W-1:0] candidate_quantity;
-  logic               [ RFT_DECNUM_W-1:0]                     next_number;
-  decision_t          [              1:0]                     candidate;
-  logic               [              1:0]                     candidate_live;
-  logic               [              1:0]                     made_count;
-  decision_t          [              1:0]                     ordered;
-  logic               [              1:0]                     ordered_valid;
+  logic               [              1:0]                      candidate_fire;
+  logic               [ RFT_SPREAD_W-1:0]                      candidate_spread;
+  rft_tags_t                                                   candidate_tags;
+  logic               [              1:0][   RFT_IPRICE_W-1:0] candidate_price;
+  logic               [              1:0][  RFT_DEC_QTY_W-1:0] candidate_quantity;
+  logic               [ RFT_DECNUM_W-1:0]                      next_number;
+  decision_t          [              1:0]                      candidate;
+  logic               [              1:0]                      candidate_live;
+  logic               [              1:0]                      made_count;
+  decision_t          [              1:0]                      ordered;
+  logic               [              1:0]                      ordered_valid;
 
   // Squash per line
-  logic               [        LINES-1:0]                     bad_end;
-  logic               [        LINES-1:0][     RFT_TAG_W-1:0] end_tag;
-  logic               [        LINES-1:0]                     squash_active;
-  logic               [        LINES-1:0][     RFT_TAG_W-1:0] squash_tag;
-  logic               [        LINES-1:0][SQUASH_TIMER_W-1:0] squash_timer;
-  logic               [        LINES-1:0]                     squash_now;
-  logic               [        LINES-1:0][     RFT_TAG_W-1:0] squash_tag_now;
-  logic                                                       candidate_squashed;
+  logic               [        LINES-1:0]                      bad_end;
+  logic               [        LINES-1:0][      RFT_TAG_W-1:0] end_tag;
+  logic               [        LINES-1:0]                      squash_active;
+  logic               [        LINES-1:0][      RFT_TAG_W-1:0] squash_tag;
+  logic               [        LINES-1:0][ SQUASH_TIMER_W-1:0] squash_timer;
+  logic               [        LINES-1:0]                      squash_now;
+  logic               [        LINES-1:0][      RFT_TAG_W-1:0] squash_tag_now;
+  logic                                                        candidate_squashed;
 
   // Decision queue
-  logic               [              1:0]                     push_valid;
-  decision_t          [              1:0]                     push_data;
-  logic                                                       queue_head_valid;
-  logic                                                       queue_head_dead;
-  decision_t                                                  queue_head_data;
-  rft_tags_t                                                  queue_head_tags;
-  logic                                                       queue_pop;
-  logic               [QUEUE_COUNT_W-1:0]                     queue_count;
-  logic               [       HELD_W-1:0]                     held_base;
-  logic               [              1:0]                     admitted;
-  logic                                                       bypass;
-  logic                                                       out_holds_decision;
+  logic               [              1:0]                      push_valid;
+  decision_t          [              1:0]                      push_data;
+  logic                                                        queue_head_valid;
+  logic                                                        queue_head_dead;
+  decision_t                                                   queue_head_data;
+  rft_tags_t                                                   queue_head_tags;
+  logic                                                        queue_pop;
+  logic               [QUEUE_COUNT_W-1:0]                      queue_count;
+  logic               [       HELD_W-1:0]                      held_base;
+  logic               [              1:0]                      admitted;
+  logic                                                        bypass;
+  logic                                                        out_holds_decision;
 
   // Retracts
-  logic               [        LINES-1:0][  RFT_DECNUM_W-1:0] first_decision;
-  logic               [        LINES-1:0]                     start_now;
-  retract_t           [        LINES-1:0]                     retract_in;
-  retract_t           [        LINES-1:0]                     retract_head;
-  retract_t           [        LINES-1:0]                     retract_pick;
-  logic               [        LINES-1:0]                     retract_empty;
-  logic               [        LINES-1:0]                     retract_full;
-  logic               [        LINES-1:0]                     retract_push;
-  logic               [        LINES-1:0]                     retract_pop;
-  logic               [        LINES-1:0]                     retract_avail;
-  logic               [        LINES-1:0]                     take_retract;
+  logic               [        LINES-1:0][   RFT_DECNUM_W-1:0] first_decision;
+  logic               [        LINES-1:0]                      start_now;
+  logic               [        LINES-1:0][      RFT_TAG_W-1:0] start_tag;
+  logic               [        LINES-1:0][      RFT_TAG_W-1:0] frame_tag;
+  logic               [        LINES-1:0]                      frame_sent;
+  logic               [        LINES-1:0][      RFT_TAG_W-1:0] frame_tag_now;
+  logic               [        LINES-1:0]                      frame_sent_now;
+  logic               [        LINES-1:0][      RFT_TAG_W-1:0] out_line_tag;
+  logic               [        LINES-1:0]                      retract_needed;
+  logic               [        LINES-1:0][RETRACT_COUNT_W-1:0] retract_count;
+  retract_t           [        LINES-1:0]                      retract_in;
+  retract_t           [        LINES-1:0]                      retract_head;
+  retract_t           [        LINES-1:0]                      retract_pick;
+  logic               [        LINES-1:0]                      retract_empty;
+  logic               [        LINES-1:0]                      retract_push;
+  logic               [        LINES-1:0]                      retract_pop;
+  logic               [        LINES-1:0]                      retract_avail;
+  logic               [        LINES-1:0]                      take_retract;
 
   // Notifications
-  logic                                                       notify_valid;
-  logic               [ RFT_SPREAD_W-1:0]                     notify_spread;
-  logic               [RFT_VERSION_W-1:0]                     notify_version;
-  logic               [    RFT_KINDS-1:0]                     notify_ladder_valid;
-  rft_tags_t                                                  notify_tags;
-  logic                                                       notify_take;
+  logic                                                        notify_valid;
+  logic               [ RFT_SPREAD_W-1:0]                      notify_spread;
+  logic               [RFT_VERSION_W-1:0]                      notify_version;
+  logic               [    RFT_KINDS-1:0]                      notify_ladder_valid;
+  rft_tags_t                                                   notify_tags;
+  logic                                                        notify_take;
 
   // Output register
-  logic                                                       out_free;
-  logic                                                       decision_avail;
-  logic                                                       take_decision;
-  decision_t                                                  out_decision;
-  rft_tags_t                                                  out_decision_tags;
-  logic                                                       out_transfer;
-  rft_beat_e                                                  out_beat;
-  rft_decision_beat_t                                         decision_beat;
-  rft_retract_beat_t                                          retract_beat;
-  rft_notify_beat_t                                           notify_beat;
-  logic                                                       retract_line;
+  logic                                                        out_free;
+  logic                                                        decision_avail;
+  logic                                                        take_decision;
+  decision_t                                                   out_decision;
+  rft_tags_t                                                   out_decision_tags;
+  logic                                                        out_transfer;
+  rft_beat_e                                                   out_beat;
+  rft_decision_beat_t                                          decision_beat;
+  rft_retract_beat_t                                           retract_beat;
+  rft_notify_beat_t                                            notify_beat;
+  logic                                                        retract_line;
 
   // Thresholds
   assign buy_threshold  = regs.thresholds[head.spread][RFT_DIR_BUY];
@@ -344,6 +353,8 @@ module rft_dec
   // ends in the beat that completes its header starts and ends in one cycle.
   assign start_now[RFT_LINE_A] = a_start_valid;
   assign start_now[RFT_LINE_B] = b_start_valid;
+  assign start_tag[RFT_LINE_A] = a_start.tag;
+  assign start_tag[RFT_LINE_B] = b_start.tag;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -355,13 +366,49 @@ module rft_dec
     end
   end
 
-  // Retract queues, one per line, bypassed when empty
+  // Sent decisions of the open frame. A frame needs its retract only when a decision
+  // carrying its tag has reached the output register since the frame took the tag,
+  // because every later one is squashed. A decision in flight from an older frame with
+  // the same tag also counts, which only costs a retract.
+  assign out_line_tag[RFT_LINE_A] = out_decision_tags.tag_a;
+  assign out_line_tag[RFT_LINE_B] = out_decision_tags.tag_b;
+
+  always_comb begin
+    for (int line = 0; line < LINES; line++) begin
+      frame_tag_now[line]  = start_now[line] ? start_tag[line] : frame_tag[line];
+      frame_sent_now[line] = !start_now[line] && frame_sent[line];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_tag  <= '0;
+      frame_sent <= '0;
+    end else begin
+      for (int line = 0; line < LINES; line++) begin
+        frame_tag[line] <= frame_tag_now[line];
+        frame_sent[line] <= frame_sent_now[line] ||
+            (take_decision && (out_line_tag[line] == frame_tag_now[line]));
+      end
+    end
+  end
+
+  // An end that is not the open frame's cannot happen; it is treated as needed
+  always_comb begin
+    for (int line = 0; line < LINES; line++) begin
+      retract_needed[line] = frame_sent_now[line] || (end_tag[line] != frame_tag_now[line]);
+    end
+  end
+
+  // Retract queues, one per line, bypassed when empty. A retract that is not needed
+  // only enters an empty queue and is otherwise left out, which bounds the queue.
   for (genvar line = 0; line < LINES; line++) begin : g_retract
     assign retract_in[line].tag = end_tag[line];
     assign retract_in[line].first_decision = start_now[line] ? next_number : first_decision[line];
     assign retract_avail[line] = !retract_empty[line] || bad_end[line];
     assign retract_pick[line] = retract_empty[line] ? retract_in[line] : retract_head[line];
-    assign retract_push[line] = bad_end[line] && !(retract_empty[line] && take_retract[line]);
+    assign retract_push[line] = bad_end[line] && !(retract_empty[line] && take_retract[line]) &&
+        (retract_needed[line] || retract_empty[line]);
     assign retract_pop[line] = take_retract[line] && !retract_empty[line];
 
     rft_fifo #(
@@ -373,14 +420,14 @@ module rft_dec
         .flush(1'b0),
         .push(retract_push[line]),
         .push_data(retract_in[line]),
-        .full(retract_full[line]),
+        // The bound is checked on the count below
+        /* verilator lint_off PINCONNECTEMPTY */
+        .full(),
+        /* verilator lint_on PINCONNECTEMPTY */
         .pop(retract_pop[line]),
         .pop_data(retract_head[line]),
         .empty(retract_empty[line]),
-        // Occupancy is not needed beside full and empty
-        /* verilator lint_off PINCONNECTEMPTY */
-        .count()
-        /* verilator lint_on PINCONNECTEMPTY */
+        .count(retract_count[line])
     );
   end
 
@@ -488,8 +535,13 @@ module rft_dec
     @(posedge clk) disable iff (!rst_n)
         HELD_W'(queue_count) + HELD_W'(out_holds_decision) <= HELD_W'(QUEUE_DEPTH);
   endproperty
-  property retract_room;
-    @(posedge clk) disable iff (!rst_n) !(|(retract_push & retract_full));
+  property retract_bound(logic line);
+    @(posedge clk) disable iff (!rst_n)
+        retract_push[line] |-> (retract_count[line] < RETRACT_COUNT_W'(RETRACT_DEPTH)) &&
+        (retract_needed[line] || retract_empty[line]);
+  endproperty
+  property end_of_open_frame(logic line);
+    @(posedge clk) disable iff (!rst_n) bad_end[line] |-> end_tag[line] == frame_tag_now[line];
   endproperty
   property retract_latency_a;
     @(posedge clk) disable iff (!rst_n)
@@ -509,7 +561,10 @@ module rft_dec
   assert property (out_held);
   assert property (out_stable);
   assert property (decisions_bounded);
-  assert property (retract_room);
+  assert property (retract_bound(RFT_LINE_A));
+  assert property (retract_bound(RFT_LINE_B));
+  assert property (end_of_open_frame(RFT_LINE_A));
+  assert property (end_of_open_frame(RFT_LINE_B));
   assert property (retract_latency_a);
   assert property (retract_latency_b);
   assert property (beat_known);
