@@ -263,7 +263,15 @@ Decision unit
 
 ``rft_dec`` compares the head of every job with the spread's buy and sell
 thresholds in the cycle the head arrives (cycle 12) and registers the
-candidates. In the next cycle the candidates are numbered, buy first, and
+candidates. The thresholds are already in a register by then. ``rft_syst``
+hands the issued spread (``issue_valid``, ``issue_spread``) to ``rft_dec``,
+which delays it to two cycles before the head, decodes it to a one-hot select
+and loads both thresholds of that spread in the cycle before the head. We do
+this because a 64-way select indexed by ``head.spread`` in front of the
+compares was the slowest path of the unit. The assertion
+``threshold_aligned`` checks that the head is exactly
+``RFT_JOB_READ_DELAY + RFT_MIRROR_LAT`` + 2 cycles (4 in the ratio build)
+after its issue. In the next cycle the candidates are numbered, buy first, and
 checked against the squash windows. When the decision queue is empty and
 nothing of higher priority waits, the first live candidate goes straight into
 the output register, so the beat is on ``m_axis_dec`` in cycle 14. Every

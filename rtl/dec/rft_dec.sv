@@ -1,9 +1,9 @@
 // Decision unit: thresholds at the array head, the retract path, the ladder result rows
-// and the output arbiter. The head is compared with both thresholds in the cycle it
-// arrives and the decisions are numbered in the next, where the first one can go
-// straight to the output register while the rest wait in the decision queue. A bad
-// frame end sends a retract at once and squashes every later decision of its line
-// until the rollback has finished.
+// and the output arbiter. The thresholds of a job are fetched from its issued spread,
+// so the head is compared with registered values in the cycle it arrives, and the
+// decisions are numbered in the next, where the first one can go straight to the output
+// register while the rest wait in the decision queue. A bad frame end sends a retract
+// at once and squashes every later decision of its line until the rollback has finished.
 module rft_dec
   import rft_pkg::*;
 #(
@@ -35,10 +35,15 @@ module rft_dec
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Array
-    input logic      head_valid,
-    input rft_head_t head,
-    input logic      tail_valid,
-    input rft_tail_t tail,
+    // The issue pulse is only compared with the head in an assertion
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                         issue_valid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      [RFT_SPREAD_W-1:0] issue_spread,
+    input logic                         head_valid,
+    input rft_head_t                    head,
+    input logic                         tail_valid,
+    input rft_tail_t                    tail,
 
     // Output stream
     output logic [    RFT_AXIS_W-1:0] m_axis_tdata,
@@ -72,6 +77,11 @@ module rft_dec
   localparam int unsigned SQUASH_CYCLES = 16;
   localparam int unsigned SQUASH_TIMER_W = $clog2(SQUASH_CYCLES + 1);
   localparam int unsigned LINES = 2;
+  localparam int unsigned SPREADS = CFG.spreads;
+  // Same sum as in rft_syst, checked against the head below
+  localparam int unsigned ISSUE_TO_HEAD = RFT_JOB_READ_DELAY + RFT_MIRROR_LAT +
+      (CFG.ratio_build ? 4 : 2);
+  localparam int unsigned SPREAD_DELAY = ISSUE_TO_HEAD - 2;
 
   typedef struct packed {
     logic [RFT_SPREAD_W-1:0]  spread;
@@ -85,6 +95,11 @@ module rft_dec
     logic [RFT_TAG_W-1:0]    tag;
     logic [RFT_DECNUM_W-1:0] first_decision;
   } retract_t;
+
+  // Threshold fetch
+  logic               [ SPREAD_DELAY-1:0][   RFT_SPREAD_W-1:0] fetch_spread;
+  logic               [      SPREADS-1:0]                      fetch_select;
+  rft_threshold_t     [              1:0]                      fetch_threshold;
 
   // Threshold stage
   rft_threshold_t                                              buy_threshold;
@@ -172,9 +187,28 @@ module rft_dec
   rft_notify_beat_t                                            notify_beat;
   logic                                                        retract_line;
 
-  // Thresholds
-  assign buy_threshold  = regs.thresholds[head.spread][RFT_DIR_BUY];
-  assign sell_threshold = regs.thresholds[head.spread][RFT_DIR_SELL];
+  // Threshold fetch. The issued spread rides along until two cycles before the head, is
+  // decoded to one-hot a cycle later and selects the thresholds into a register, so the
+  // 64-way select never meets the compares and no select net drives every entry.
+  always_ff @(posedge clk) begin
+    fetch_spread[0] <= issue_spread;
+    for (int unsigned d = 1; d < SPREAD_DELAY; d++) fetch_spread[d] <= fetch_spread[d-1];
+    for (int unsigned s = 0; s < SPREADS; s++) begin
+      fetch_select[s] <= (32'(fetch_spread[SPREAD_DELAY-1]) == s);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rft_threshold_t [1:0] picked;
+    picked = '0;
+    for (int unsigned s = 0; s < SPREADS; s++) begin
+      picked = picked | ({$bits(picked) {fetch_select[s]}} & regs.thresholds[s]);
+    end
+    fetch_threshold <= picked;
+  end
+
+  assign buy_threshold  = fetch_threshold[RFT_DIR_BUY];
+  assign sell_threshold = fetch_threshold[RFT_DIR_SELL];
 
   always_comb begin
     logic job_ok;
@@ -555,6 +589,23 @@ module rft_dec
         m_axis_tvalid && (out_beat == RFT_BEAT_RETRACT) && (m_axis_tdata[61] == RFT_LINE_B)
     ) || (m_axis_tvalid && (out_beat == RFT_BEAT_RETRACT) && (m_axis_tdata[61] == RFT_LINE_B));
   endproperty
+  // Fetched thresholds belong to the head's job
+  logic [ISSUE_TO_HEAD-1:0]                   issue_history;
+  logic [ISSUE_TO_HEAD-1:0][RFT_SPREAD_W-1:0] issue_spread_history;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_history <= '0;
+      issue_spread_history <= '0;
+    end else begin
+      issue_history <= {issue_history[ISSUE_TO_HEAD-2:0], issue_valid};
+      issue_spread_history <= {issue_spread_history[ISSUE_TO_HEAD-2:0], issue_spread};
+    end
+  end
+  property threshold_aligned;
+    @(posedge clk) disable iff (!rst_n)
+        head_valid |-> issue_history[ISSUE_TO_HEAD-1] &&
+        (issue_spread_history[ISSUE_TO_HEAD-1] == head.spread);
+  endproperty
   property beat_known;
     @(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> (out_beat != rft_beat_e'(2'd0));
   endproperty
@@ -568,6 +619,7 @@ module rft_dec
   assert property (retract_latency_a);
   assert property (retract_latency_b);
   assert property (beat_known);
+  assert property (threshold_aligned);
 `endif
 
 endmodule

@@ -37,6 +37,10 @@ module rft_syst
     output logic            [SLOTS-1:0][RFT_INST_W-1:0] mirror_instrument,
     input  rft_mirror_rsp_t [SLOTS-1:0]                 mirror_rsp,
 
+    // Issued job, for the threshold fetch in rft_dec
+    output logic                    issue_valid,
+    output logic [RFT_SPREAD_W-1:0] issue_spread,
+
     // Array head and tail
     output logic      head_valid,
     output rft_head_t head,
@@ -64,9 +68,7 @@ module rft_syst
     logic [1:0][RFT_LEGS_MAX-1:0][RFT_PRICE_W-1:0] leg_price;
   } meta_t;
 
-  logic                                                                    issue_valid;
   logic              [ CFG.spreads-1:0]                                    issue_onehot;
-  logic              [RFT_SPREAD_W-1:0]                                    issue_spread;
 
   logic                                                                    job_valid;
   logic              [RFT_SPREAD_W-1:0]                                    job_spread;
