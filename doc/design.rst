@@ -329,6 +329,37 @@ free entry and that a retract without a presented decision only enters an
 empty queue, and ``end_of_open_frame`` checks that every bad end belongs to the
 frame whose tag the unit holds.
 
+Result rows and ladder reads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every ladder of a job is written to the result RAMs at the tail, and the
+row's version, ladder validity, tags and written flag are flops beside the
+RAMs. A read request waits in a two-entry buffer whose head is always the same
+register, and the request carries a one-hot select of its spread that is
+decoded when it is accepted. The RAM address and the row-state select
+therefore come straight from flops and no net drives all 64 rows.
+
+.. list-table:: Ladder read pipeline
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - r
+     - the head request reads the RAMs and its row state and spread
+       definition are registered
+   * - r + 1
+     - the stale map is read for the legs and listed spread of that
+       definition, and the response register is loaded
+   * - r + 2
+     - the response is on ``ladder_rsp``
+
+The stale map is sampled when the response register is loaded rather than
+when the RAM is read, which moves the spread-table and stale-map lookups into
+different cycles. Both lie between the request and the response, which is
+what "at the time of the read" in the interface specification allows. The
+pending notification is held the same way, as an index and a one-hot select
+that picks its version, validity and tags.
+
 Book memories
 -------------
 

@@ -3,7 +3,8 @@
 // the version, validity and tags sit in flops beside the RAMs, so a read samples them
 // in the cycle it reads the RAM and always returns one whole row. Reads queue in a
 // two-entry request buffer behind a registered ready and run one per cycle while the
-// response side takes them.
+// response side takes them. Row state is selected with one-hot registers decoded a
+// cycle early, and the stale map is looked up when the response is loaded.
 module rft_dec_result
   import rft_pkg::*;
 #(
@@ -57,55 +58,73 @@ module rft_dec_result
 
   typedef logic [1:0][RFT_LEGS_MAX-1:0][RFT_PRICE_W-1:0] leg_prices_t;
 
+  typedef struct packed {
+    ladder_req_t        request;
+    logic [SPREADS-1:0] select;
+  } request_t;
+
   // Row state in flops
-  logic        [      SPREADS-1:0][RFT_VERSION_W-1:0] version;
-  logic        [      SPREADS-1:0][    RFT_KINDS-1:0] ladder_valid;
-  rft_tags_t   [      SPREADS-1:0]                    row_tags;
-  logic        [      SPREADS-1:0]                    written;
-  logic        [      SPREADS-1:0]                    pending;
-  logic                                               row_write;
-  logic        [       ADDR_W-1:0]                    write_addr;
-  logic        [    RFT_KINDS-1:0]                    write_valid;
+  logic            [      SPREADS-1:0][RFT_VERSION_W-1:0] version;
+  logic            [      SPREADS-1:0][    RFT_KINDS-1:0] ladder_valid;
+  rft_tags_t       [      SPREADS-1:0]                    row_tags;
+  logic            [      SPREADS-1:0]                    written;
+  logic            [      SPREADS-1:0]                    pending;
+  logic                                                   row_write;
+  logic            [       ADDR_W-1:0]                    write_addr;
+  logic            [    RFT_KINDS-1:0]                    write_valid;
 
   // Read pipeline
-  logic                                               req_push;
-  logic                                               req_pop;
-  logic                                               req_empty;
-  logic                                               req_full;
-  logic        [  REQ_COUNT_W-1:0]                    req_count;
-  logic        [  REQ_COUNT_W-1:0]                    req_count_next;
-  ladder_req_t                                        req_head;
-  logic        [       ADDR_W-1:0]                    read_addr;
-  logic                                               read_stale;
-  logic                                               read_busy;
-  logic                                               read_spread_ok;
-  rft_kind_e                                          read_kind;
-  logic                                               rsp_free;
-  logic                                               rsp_load;
+  logic                                                   req_push;
+  logic                                                   req_pop;
+  logic                                                   req_empty;
+  logic                                                   req_full;
+  logic            [  REQ_COUNT_W-1:0]                    req_count;
+  logic            [  REQ_COUNT_W-1:0]                    req_count_next;
+  logic            [  REQ_COUNT_W-1:0]                    req_push_slot;
+  request_t                                               req_incoming;
+  request_t        [    REQ_DEPTH-1:0]                    req_slot;
+  ladder_req_t                                            req_head;
+  logic            [      SPREADS-1:0]                    read_select;
+  logic            [       ADDR_W-1:0]                    read_addr;
+  logic                                                   read_busy;
+  rft_kind_e                                              read_kind;
+  logic            [RFT_VERSION_W-1:0]                    read_version;
+  logic            [    RFT_KINDS-1:0]                    read_ladder_valid;
+  rft_tags_t                                              read_tags;
+  logic                                                   read_written;
+  rft_spread_def_t                                        read_definition;
+  logic                                                   rsp_free;
+  logic                                                   rsp_load;
+  logic                                                   rsp_stale;
 
   // Read stage, RAM outputs and sampled row state
-  logic                                               stage_valid;
-  logic        [ RFT_SPREAD_W-1:0]                    stage_spread;
-  rft_kind_e                                          stage_kind;
-  logic        [RFT_VERSION_W-1:0]                    stage_version;
-  logic                                               stage_ladder_valid;
-  rft_tags_t                                          stage_tags;
-  logic                                               stage_written;
-  logic        [  KINDS_BUILT-1:0][     LADDER_W-1:0] ram_ladder;
-  logic        [ LEG_PRICES_W-1:0]                    ram_leg_prices;
-  leg_prices_t                                        stage_leg_prices;
-  rft_ladder_t                                        stage_ladder;
+  logic                                                   stage_valid;
+  logic            [ RFT_SPREAD_W-1:0]                    stage_spread;
+  rft_kind_e                                              stage_kind;
+  logic            [RFT_VERSION_W-1:0]                    stage_version;
+  logic                                                   stage_ladder_valid;
+  rft_tags_t                                              stage_tags;
+  logic                                                   stage_written;
+  // The spread's enable plays no part in staleness
+  /* verilator lint_off UNUSEDSIGNAL */
+  rft_spread_def_t                                        stage_definition;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [  KINDS_BUILT-1:0][     LADDER_W-1:0] ram_ladder;
+  logic            [ LEG_PRICES_W-1:0]                    ram_leg_prices;
+  leg_prices_t                                            stage_leg_prices;
+  rft_ladder_t                                            stage_ladder;
 
   // Notification pick
-  logic        [       ADDR_W-1:0]                    notify_index;
-  logic        [       ADDR_W-1:0]                    last_index;
-  logic        [       ADDR_W-1:0]                    base_index;
-  logic        [ GROUPS*GROUP-1:0]                    pending_wide;
-  logic        [ GROUPS*GROUP-1:0]                    pending_rest;
-  logic                                               pick_stay_valid;
-  logic        [       PICK_W-1:0]                    pick_stay;
-  logic                                               pick_next_valid;
-  logic        [       PICK_W-1:0]                    pick_next;
+  logic            [       ADDR_W-1:0]                    notify_index;
+  logic            [      SPREADS-1:0]                    notify_select;
+  logic            [       ADDR_W-1:0]                    last_index;
+  logic            [       ADDR_W-1:0]                    base_index;
+  logic            [ GROUPS*GROUP-1:0]                    pending_wide;
+  logic            [ GROUPS*GROUP-1:0]                    pending_rest;
+  logic                                                   pick_stay_valid;
+  logic            [       PICK_W-1:0]                    pick_stay;
+  logic                                                   pick_next_valid;
+  logic            [       PICK_W-1:0]                    pick_next;
 
   // Tail write
   assign row_write   = tail_valid && !tail.kill;
@@ -141,17 +160,22 @@ module rft_dec_result
       .read_data(ram_leg_prices)
   );
 
+  // Each row increments its own version, so a write needs no read mux
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       version      <= '0;
       ladder_valid <= '0;
       row_tags     <= '0;
       written      <= '0;
-    end else if (row_write) begin
-      version[write_addr]      <= version[write_addr] + 1'b1;
-      ladder_valid[write_addr] <= write_valid;
-      row_tags[write_addr]     <= tail.tags;
-      written[write_addr]      <= 1'b1;
+    end else begin
+      for (int unsigned s = 0; s < SPREADS; s++) begin
+        if (row_write && (write_addr == ADDR_W'(s))) begin
+          version[s]      <= version[s] + 1'b1;
+          ladder_valid[s] <= write_valid;
+          row_tags[s]     <= tail.tags;
+          written[s]      <= 1'b1;
+        end
+      end
     end
   end
 
@@ -162,21 +186,32 @@ module rft_dec_result
   assign req_pop = !req_empty && !read_busy;
   assign req_count_next = req_count + REQ_COUNT_W'(req_push) - REQ_COUNT_W'(req_pop);
 
-  rft_fifo #(
-      .data_t(ladder_req_t),
-      .DEPTH (REQ_DEPTH)
-  ) u_req_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(1'b0),
-      .push(req_push),
-      .push_data(ladder_req),
-      .full(req_full),
-      .pop(req_pop),
-      .pop_data(req_head),
-      .empty(req_empty),
-      .count(req_count)
-  );
+  // The head is always slot 0, so the read address and the one-hot select come
+  // straight from flops instead of a pointer mux that would drive every row.
+  assign req_empty = (req_count == '0);
+  assign req_full = (req_count == REQ_COUNT_W'(REQ_DEPTH));
+  assign req_push_slot = req_count - REQ_COUNT_W'(req_pop);
+  assign req_head = req_slot[0].request;
+  assign read_select = req_slot[0].select;
+
+  always_comb begin
+    req_incoming.request = ladder_req;
+    for (int unsigned s = 0; s < SPREADS; s++) begin
+      req_incoming.select[s] = (32'(ladder_req.spread) == s);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) req_count <= '0;
+    else req_count <= req_count_next;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < REQ_DEPTH; i++) begin
+      if (req_push && (req_push_slot == REQ_COUNT_W'(i))) req_slot[i] <= req_incoming;
+      else if (req_pop && (i + 1 < REQ_DEPTH)) req_slot[i] <= req_slot[i+1];
+    end
+  end
 
   // Ready is a flop, so it only promises room that exists whatever the response side does
   always_ff @(posedge clk or negedge rst_n) begin
@@ -184,32 +219,25 @@ module rft_dec_result
     else ladder_req_ready <= (req_count_next < REQ_COUNT_W'(REQ_DEPTH));
   end
 
-  // Staleness at read time
+  // Row state and spread definition of the head request. A spread past the table
+  // has no select bit and reads as an invalid row of zeros.
   assign read_addr = ADDR_W'(req_head.spread);
   assign read_kind = req_head.kind;
-  assign read_spread_ok = (32'(req_head.spread) < SPREADS);
 
   always_comb begin
-    logic [RFT_LEGS_MAX-1:0][ RFT_INST_W-1:0] leg;
-    logic [RFT_LEGS_MAX-1:0][RFT_RATIO_W-1:0] ratio;
-    logic                                     legs_stale;
-    logic                                     listed_stale;
-    leg = regs.spreads[req_head.spread].leg;
-    ratio = regs.spreads[req_head.spread].ratio;
-    legs_stale = 1'b0;
-    for (int unsigned index = 0; index < CFG.legs; index++) begin
-      if (!CFG.ratio_build || (ratio[index] != '0)) begin
-        legs_stale = legs_stale || stale[leg[index]];
-      end
+    read_version = '0;
+    read_ladder_valid = '0;
+    read_tags = '0;
+    read_written = 1'b0;
+    read_definition = '0;
+    for (int unsigned s = 0; s < SPREADS; s++) begin
+      read_version = read_version | ({RFT_VERSION_W{read_select[s]}} & version[s]);
+      read_ladder_valid = read_ladder_valid | ({RFT_KINDS{read_select[s]}} & ladder_valid[s]);
+      read_tags = read_tags | ({$bits(rft_tags_t) {read_select[s]}} & row_tags[s]);
+      read_written = read_written | (read_select[s] & written[s]);
+      read_definition = read_definition |
+          ({$bits(rft_spread_def_t) {read_select[s]}} & regs.spreads[s]);
     end
-    listed_stale = stale[regs.spreads[req_head.spread].listed];
-    case (read_kind)
-      RFT_KIND_IN_BID, RFT_KIND_IN_ASK: read_stale = legs_stale;
-      RFT_KIND_CONS_BID, RFT_KIND_CONS_ASK:
-      read_stale = legs_stale || (regs.spreads[req_head.spread].listed_enable && listed_stale);
-      RFT_KIND_OUT0_BID, RFT_KIND_OUT0_ASK: read_stale = listed_stale || stale[leg[1]];
-      default: read_stale = listed_stale || stale[leg[0]];
-    endcase
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -222,11 +250,33 @@ module rft_dec_result
     if (req_pop) begin
       stage_spread <= req_head.spread;
       stage_kind <= read_kind;
-      stage_version <= read_spread_ok ? version[read_addr] : '0;
-      stage_ladder_valid <= read_spread_ok && ladder_valid[read_addr][read_kind] && !read_stale;
-      stage_tags <= read_spread_ok ? row_tags[read_addr] : '0;
-      stage_written <= read_spread_ok && written[read_addr];
+      stage_version <= read_version;
+      stage_ladder_valid <= read_ladder_valid[read_kind];
+      stage_tags <= read_tags;
+      stage_written <= read_written;
+      stage_definition <= read_definition;
     end
+  end
+
+  // Staleness when the response is loaded, a cycle after the row was read
+  always_comb begin
+    logic legs_stale;
+    logic listed_stale;
+    legs_stale = 1'b0;
+    for (int unsigned index = 0; index < CFG.legs; index++) begin
+      if (!CFG.ratio_build || (stage_definition.ratio[index] != '0)) begin
+        legs_stale = legs_stale || stale[stage_definition.leg[index]];
+      end
+    end
+    listed_stale = stale[stage_definition.listed];
+    case (stage_kind)
+      RFT_KIND_IN_BID, RFT_KIND_IN_ASK: rsp_stale = legs_stale;
+      RFT_KIND_CONS_BID, RFT_KIND_CONS_ASK:
+      rsp_stale = legs_stale || (stage_definition.listed_enable && listed_stale);
+      RFT_KIND_OUT0_BID, RFT_KIND_OUT0_ASK:
+      rsp_stale = listed_stale || stale[stage_definition.leg[1]];
+      default: rsp_stale = listed_stale || stale[stage_definition.leg[0]];
+    endcase
   end
 
   // Response register
@@ -254,7 +304,7 @@ module rft_dec_result
       ladder_rsp.spread <= stage_spread;
       ladder_rsp.kind <= stage_kind;
       ladder_rsp.version <= stage_version;
-      ladder_rsp.valid <= stage_ladder_valid;
+      ladder_rsp.valid <= stage_ladder_valid && !rsp_stale;
       ladder_rsp.tags <= stage_tags;
       ladder_rsp.leg_price <= stage_written ? stage_leg_prices[stage_kind[0]] : '0;
       ladder_rsp.ladder <= stage_written ? stage_ladder : '0;
@@ -268,7 +318,7 @@ module rft_dec_result
     end else begin
       for (int unsigned s = 0; s < SPREADS; s++) begin
         if (row_write && (write_addr == ADDR_W'(s))) pending[s] <= 1'b1;
-        else if (notify_take && (notify_index == ADDR_W'(s))) pending[s] <= 1'b0;
+        else if (notify_take && notify_select[s]) pending[s] <= 1'b0;
       end
     end
   end
@@ -305,8 +355,7 @@ module rft_dec_result
   assign base_index   = notify_take ? notify_index : last_index;
 
   always_comb begin
-    pending_rest = pending_wide;
-    pending_rest[notify_index] = 1'b0;
+    pending_rest = pending_wide & ~(GROUPS * GROUP)'(notify_select);
     {pick_stay_valid, pick_stay} = round_robin(pending_wide, last_index);
     {pick_next_valid, pick_next} = round_robin(pending_rest, notify_index);
   end
@@ -314,25 +363,40 @@ module rft_dec_result
   // The candidate is picked a cycle ahead; a take moves it on at once
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      notify_valid <= 1'b0;
-      notify_index <= '0;
-      last_index   <= '0;
+      notify_valid  <= 1'b0;
+      notify_index  <= '0;
+      notify_select <= '0;
+      last_index    <= '0;
     end else begin
       last_index <= base_index;
       if (notify_take) begin
         notify_valid <= pick_next_valid;
         notify_index <= ADDR_W'(pick_next);
+        for (int unsigned s = 0; s < SPREADS; s++) begin
+          notify_select[s] <= pick_next_valid && (32'(pick_next) == s);
+        end
       end else begin
         notify_valid <= pick_stay_valid;
         notify_index <= ADDR_W'(pick_stay);
+        for (int unsigned s = 0; s < SPREADS; s++) begin
+          notify_select[s] <= pick_stay_valid && (32'(pick_stay) == s);
+        end
       end
     end
   end
 
-  assign notify_spread       = RFT_SPREAD_W'(notify_index);
-  assign notify_version      = version[notify_index];
-  assign notify_ladder_valid = ladder_valid[notify_index];
-  assign notify_tags         = row_tags[notify_index];
+  assign notify_spread = RFT_SPREAD_W'(notify_index);
+
+  always_comb begin
+    notify_version = '0;
+    notify_ladder_valid = '0;
+    notify_tags = '0;
+    for (int unsigned s = 0; s < SPREADS; s++) begin
+      notify_version = notify_version | ({RFT_VERSION_W{notify_select[s]}} & version[s]);
+      notify_ladder_valid = notify_ladder_valid | ({RFT_KINDS{notify_select[s]}} & ladder_valid[s]);
+      notify_tags = notify_tags | ({$bits(rft_tags_t) {notify_select[s]}} & row_tags[s]);
+    end
+  end
 
   // Read port handshakes and notification candidate
 `ifndef SYNTHESIS
@@ -386,10 +450,20 @@ module rft_dec_result
   property notify_is_pending;
     @(posedge clk) disable iff (!rst_n) notify_valid |-> pending[notify_index];
   endproperty
+  property notify_select_matches;
+    @(posedge clk) disable iff (!rst_n)
+        notify_valid |-> (notify_select == SPREADS'(1) << notify_index);
+  endproperty
+  property read_select_matches;
+    @(posedge clk) disable iff (!rst_n)
+        !req_empty && (32'(req_head.spread) < SPREADS) |-> (read_select == SPREADS'(1) << read_addr);
+  endproperty
   assert property (rsp_held);
   assert property (rsp_stable);
   assert property (req_room);
   assert property (notify_is_pending);
+  assert property (notify_select_matches);
+  assert property (read_select_matches);
   assert property (outstanding_bounded);
   assert property (answered_only_when_asked);
   assert property (responses_in_order);
