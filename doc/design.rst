@@ -285,6 +285,11 @@ place with a kill bit and are discarded when they reach the head of the queue.
 The window stays open for 16 cycles, which covers a job issued just before the
 bad end, and for as long as ``rollback_active`` is high.
 
+The decision queue keeps its head and tail pointers as one-hot rings. Every
+slot is compared with the squash tags in parallel, and the head's data, tags
+and kill state are picked with the one-hot head pointer, so the squash compare
+no longer follows a 16-way select and no pointer bit drives every slot.
+
 Retracts
 ~~~~~~~~
 

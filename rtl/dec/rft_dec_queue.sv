@@ -1,6 +1,7 @@
 // Decision queue: up to two ordered pushes a cycle, one pop, and squash by frame tag.
 // A squashed entry stays in place with its kill bit set and is discarded when it
-// reaches the head, so the queue never has to close a gap.
+// reaches the head, so the queue never has to close a gap. The head and tail pointers
+// are one-hot rings, so each pointer bit selects a single slot.
 module rft_dec_queue
   import rft_pkg::*;
 #(
@@ -32,18 +33,17 @@ module rft_dec_queue
     output logic      [COUNT_W-1:0] count
 );
 
-  localparam int unsigned PTR_W = (DEPTH <= 1) ? 1 : $clog2(DEPTH);
-
   data_t                 slot_data   [DEPTH];
   rft_tags_t [DEPTH-1:0] slot_tags;
   logic      [DEPTH-1:0] slot_killed;
-  logic      [PTR_W-1:0] head;
-  logic      [PTR_W-1:0] tail;
-  logic      [PTR_W-1:0] tail_second;
+  logic      [DEPTH-1:0] slot_hit;
+  logic      [DEPTH-1:0] head;
+  logic      [DEPTH-1:0] tail;
+  logic      [DEPTH-1:0] tail_second;
   logic      [      1:0] push_count;
 
-  function automatic logic [PTR_W-1:0] advance(input logic [PTR_W-1:0] ptr);
-    return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
+  function automatic logic [DEPTH-1:0] advance(input logic [DEPTH-1:0] ptr);
+    return (DEPTH <= 1) ? ptr : {ptr[DEPTH-2:0], ptr[DEPTH-1]};
   endfunction
 
   // Tag t' is squashed when it is at or serially after the squash tag; tag 0 never is
@@ -60,18 +60,33 @@ module rft_dec_queue
         tag_hit(tags.tag_b, valid[RFT_LINE_B], squash[RFT_LINE_B]);
   endfunction
 
+  // Every slot is compared with the squash tags in parallel, before the head select
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      slot_hit[i] = squashed(slot_tags[i], squash_valid, squash_tag);
+    end
+  end
+
+  always_comb begin
+    head_data = '0;
+    head_tags = '0;
+    head_dead = 1'b0;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      head_data = head_data | ({$bits(data_t) {head[i]}} & slot_data[i]);
+      head_tags = head_tags | ({$bits(rft_tags_t) {head[i]}} & slot_tags[i]);
+      head_dead = head_dead | (head[i] & (slot_killed[i] | slot_hit[i]));
+    end
+  end
+
   assign head_valid  = (count != '0);
-  assign head_data   = slot_data[head];
-  assign head_tags   = slot_tags[head];
-  assign head_dead   = slot_killed[head] || squashed(slot_tags[head], squash_valid, squash_tag);
   assign tail_second = advance(tail);
   assign push_count  = 2'(push_valid[0]) + 2'(push_valid[1]);
 
   // Pointers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head  <= '0;
-      tail  <= '0;
+      head  <= DEPTH'(1);
+      tail  <= DEPTH'(1);
       count <= '0;
     end else begin
       if (pop) head <= advance(head);
@@ -87,22 +102,23 @@ module rft_dec_queue
       slot_killed <= '0;
     end else begin
       for (int unsigned i = 0; i < DEPTH; i++) begin
-        if (push_valid[0] && (tail == PTR_W'(i))) slot_killed[i] <= 1'b0;
-        else if (push_valid[1] && (tail_second == PTR_W'(i))) slot_killed[i] <= 1'b0;
-        else if (squashed(slot_tags[i], squash_valid, squash_tag)) slot_killed[i] <= 1'b1;
+        if (push_valid[0] && tail[i]) slot_killed[i] <= 1'b0;
+        else if (push_valid[1] && tail_second[i]) slot_killed[i] <= 1'b0;
+        else if (slot_hit[i]) slot_killed[i] <= 1'b1;
       end
     end
   end
 
   // Payload
   always_ff @(posedge clk) begin
-    if (push_valid[0]) begin
-      slot_data[tail] <= push_data[0];
-      slot_tags[tail] <= push_tags;
-    end
-    if (push_valid[1]) begin
-      slot_data[tail_second] <= push_data[1];
-      slot_tags[tail_second] <= push_tags;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      if (push_valid[0] && tail[i]) begin
+        slot_data[i] <= push_data[0];
+        slot_tags[i] <= push_tags;
+      end else if (push_valid[1] && tail_second[i]) begin
+        slot_data[i] <= push_data[1];
+        slot_tags[i] <= push_tags;
+      end
     end
   end
 
@@ -123,7 +139,15 @@ module rft_dec_queue
         push_tags, squash_valid, squash_tag
     ));
   endproperty
+  property pointers_one_hot;
+    @(posedge clk) disable iff (!rst_n) $onehot(
+        head
+    ) && $onehot(
+        tail
+    );
+  endproperty
   assert property (no_overflow);
+  assert property (pointers_one_hot);
   assert property (no_pop_when_empty);
   assert property (pushes_in_order);
   assert property (pushed_entries_live);
