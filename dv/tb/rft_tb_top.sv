@@ -191,6 +191,7 @@ module rft_tb_top;
   bad_frame_t bad_frames[$];
   bad_frame_t extra_retracts[$];
   rft_model_retract_t model_retracts[$];
+  rft_model_decision_t model_decisions[$];
   longint tag_start[2][256];
   bit tag_retracted[2][256];
   int dec_backpressure = 0;
@@ -992,6 +993,7 @@ module rft_tb_top;
     bad_frames.delete();
     extra_retracts.delete();
     model_retracts.delete();
+    model_decisions.delete();
     decisions.delete();
     for (int l = 0; l < 2; l++) for (int t = 0; t < 256; t++) tag_retracted[l][t] = 0;
     for (int s = 0; s < RFT_SPREADS_MAX; s++) begin
@@ -1188,74 +1190,182 @@ module rft_tb_top;
     end
   endtask
 
-  // Surviving decisions against the model's, by value. How many jobs a spread gets, and so
-  // how often a decision repeats, depends on timing, so every decision of the block must be
-  // one of the model's, and every one of the model's must appear once the block has neither
-  // coalesced a job nor dropped a decision.
+  function automatic bit [63:0] decision_key(decision_t dec);
+    return {2'd1, 6'(dec.spread), dec.direction, dec.price, dec.quantity};
+  endfunction
+
+  function automatic string beat_text(bit [63:0] beat);
+    return $sformatf(
+        "spread %0d dir %0d price %0d qty %0d",
+        beat[61:56],
+        beat[55],
+        longint'($signed(
+            beat[54:19]
+        )),
+        beat[18:0]
+    );
+  endfunction
+
+  // The decision that the model's latest job of a spread makes with the registers as they are
+  // now, or 0 when it makes none
+  function automatic bit [63:0] model_final_decision(int spread, bit direction);
+    rft_ladder_t ladder;
+    rft_kind_e kind;
+    bit unused_valid;
+    int unsigned unused_version;
+    bit [RFT_KINDS-1:0] validity;
+    bit enable;
+    longint limit;
+    longint minimum;
+    longint maximum;
+    longint price;
+    longint quantity;
+    kind = direction ? RFT_KIND_IN_BID : RFT_KIND_IN_ASK;
+    ladder = model.published(spread, kind, unused_valid, unused_version);
+    validity = model.published_validity(spread);
+    model.threshold(spread, int'(direction), enable, limit, minimum, maximum);
+    price = longint'($signed(ladder[0].price));
+    quantity = longint'(ladder[0].quantity);
+    if (minimum == 0) minimum = 1;
+    if (!model.decisions_enable() || !enable || !validity[kind] ||
+        quantity == 0 || maximum == 0 || quantity < minimum)
+      return 0;
+    if (direction == RFT_DIR_BUY ? price > limit : price < limit) return 0;
+    return {
+      2'd1,
+      6'(spread),
+      direction,
+      ladder[0].price,
+      RFT_DEC_QTY_W'((quantity < maximum) ? quantity : maximum)
+    };
+  endfunction
+
+  // Live decisions against the model's, one to one and in the model's order per spread and
+  // direction. The block may coalesce jobs, drop decisions and lose a job to a double-bit error
+  // where the model decides, so the lists must be equal only when none of that happened.
+  // Otherwise each block decision must still consume a model decision of its own, and without
+  // drops the last one must be the model's last, whenever the model's latest job made it.
   task automatic check_decisions();
-    rft_model_decision_t expected[$];
-    rft_model_retract_t retracts[$];
-    int count[bit [63:0]];
+    rft_model_decision_t records[$];
+    bit [63:0] expected[2*RFT_SPREADS_MAX][$];
+    bit [31:0] expected_number[2*RFT_SPREADS_MAX][$];
+    bit [63:0] seen[2*RFT_SPREADS_MAX][$];
+    bit [31:0] seen_number[2*RFT_SPREADS_MAX][$];
     bit [31:0] coalesced;
     bit [31:0] dropped;
+    bit [31:0] uncorrected;
+    bit exact;
     reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_COALESCED), coalesced);
     reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_DECISION_DROPPED), dropped);
+    reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_ECC_UNCORRECTED), uncorrected);
+    exact = (coalesced == 0 && dropped == 0 && uncorrected == 0);
     model_sync();
-    model.take_decision_records(expected);
-    retracts = model_retracts;
-    foreach (expected[i]) begin
-      bit [63:0] key;
+    model.take_decision_records(records);
+    foreach (records[i]) model_decisions.push_back(records[i]);
+
+    // Model decisions that order entry keeps
+    foreach (model_decisions[i]) begin
       bit cancelled;
+      int index;
       cancelled = 0;
-      foreach (retracts[r]) begin
+      foreach (model_retracts[r]) begin
         bit [7:0] tag;
-        tag = retracts[r].line ? expected[i].tags.tag_b : expected[i].tags.tag_a;
-        if (tag == retracts[r].tag && serial_at_or_after(
-                expected[i].number, retracts[r].first_decision
+        tag = model_retracts[r].line ? model_decisions[i].tags.tag_b : model_decisions[i].tags.tag_a;
+        if (tag == model_retracts[r].tag && serial_at_or_after(
+                model_decisions[i].number, model_retracts[r].first_decision
             ))
           cancelled = 1;
       end
       if (cancelled) continue;
-      key = model.decision_beat(expected[i]);
-      count[key] = count.exists(key) ? count[key] + 1 : 1;
+      index = 2 * int'(model_decisions[i].spread) + int'(model_decisions[i].direction);
+      expected[index].push_back(model.decision_beat(model_decisions[i]));
+      expected_number[index].push_back(model_decisions[i].number);
     end
+
+    // Block decisions that order entry keeps
     foreach (decisions[i]) begin
-      bit [63:0] key;
+      int index;
       if (decisions[i].cancelled) continue;
-      key = {
-        2'd1,
-        6'(decisions[i].spread),
-        decisions[i].direction,
-        decisions[i].price,
-        decisions[i].quantity
-      };
-      if (count.exists(key)) count[key] = 0;
-      else
-        fail($sformatf(
-             "decision spread %0d dir %0d price %0d qty %0d not in the model",
-             decisions[i].spread,
-             decisions[i].direction,
-             $signed(
-                 decisions[i].price
-             ),
-             decisions[i].quantity
-             ));
+      index = 2 * decisions[i].spread + int'(decisions[i].direction);
+      seen[index].push_back(decision_key(decisions[i]));
+      seen_number[index].push_back(decisions[i].number);
     end
-    foreach (count[key])
-      if (count[key] > 0 && coalesced == 0 && dropped == 0)
+
+    // Each block decision consumes the next model decision of equal value
+    for (int index = 0; index < 2 * RFT_SPREADS_MAX; index++) begin
+      int next;
+      bit [63:0] final_decision;
+      next = 0;
+      for (int i = 0; i < seen[index].size(); i++) begin
+        int found;
+        found = -1;
+        for (int m = next; m < expected[index].size() && found < 0; m++)
+        if (expected[index][m] == seen[index][i]) found = m;
+        if (found < 0) begin
+          fail($sformatf(
+               "decision %0d (%s) has no model decision left to match, %0d of %0d used",
+               seen_number[index][i],
+               beat_text(
+                   seen[index][i]
+               ),
+               next,
+               expected[index].size()
+               ));
+          break;
+        end
+        if (exact && found != next)
+          fail($sformatf(
+               "model decision %0d (%s) missing before block decision %0d",
+               expected_number[index][next],
+               beat_text(
+                   expected[index][next]
+               ),
+               seen_number[index][i]
+               ));
+        next = found + 1;
+      end
+      if (exact && next < expected[index].size())
         fail($sformatf(
-             "model decision spread %0d dir %0d price %0d missing",
-             key[61:56],
-             key[55],
-             $signed(
-                 key[54:19]
+             "model decision %0d (%s) missing, block made %0d of %0d",
+             expected_number[index][next],
+             beat_text(
+                 expected[index][next]
+             ),
+             seen[index].size(),
+             expected[index].size()
+             ));
+
+      // The latest job runs on the final books in both, whatever was coalesced before it
+      if (exact || dropped != 0 || expected[index].size() == 0) continue;
+      final_decision = model_final_decision(index / 2, index[0]);
+      if (final_decision == 0 || final_decision != expected[index][$]) continue;
+      if (seen[index].size() == 0)
+        fail($sformatf(
+             "last model decision %0d (%s) missing, block made none",
+             expected_number[index][$],
+             beat_text(
+                 final_decision
              )
              ));
+      else if (seen[index][$] != final_decision)
+        fail($sformatf(
+             "last decision %0d (%s), model's last %0d (%s)",
+             seen_number[index][$],
+             beat_text(
+                 seen[index][$]
+             ),
+             expected_number[index][$],
+             beat_text(
+                 final_decision
+             )
+             ));
+    end
   endtask
 
   localparam int LINE_RATE_ZERO[3] = '{RFT_CNT_OVERFLOW_A, RFT_CNT_OVERFLOW_B, RFT_CNT_COALESCED};
 
   task automatic do_check_all();
+    rft_model_retract_t retracts[$];
     wait_quiet();
     do_check_ladders();
     do_check_books();
@@ -1264,7 +1374,8 @@ module rft_tb_top;
     model_sync();
     check_generator();
     model_sync();
-    model.take_retracts(model_retracts);
+    model.take_retracts(retracts);
+    foreach (retracts[i]) model_retracts.push_back(retracts[i]);
     check_retracts();
     check_decisions();
   endtask
