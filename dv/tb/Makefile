@@ -43,7 +43,7 @@ run: $(SIM)
 	      *) echo "FAIL $$name seed=$$seed: exit $$status, $$reason" ;; esac; \
 	    fail=$$((fail + 1)); \
 	  fi; \
-	  grep "^WORST" $$log || true; \
+	  grep -E "^(WORST|RECOVERY|COALESCED|LATENCY) " $$log || true; \
 	done < $(LIST); \
 	echo "$$pass passed, $$fail failed"; \
 	test $$fail -eq 0

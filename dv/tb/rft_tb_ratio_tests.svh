@@ -185,8 +185,8 @@ task automatic test_ratio_latency();
     if (decisions.size() == first_index)
       fail($sformatf("no decision after a change of instrument %0d", instrument));
   end
-  $display("LATENCY %s seed=%0d single-spread decisions within %0d cycles", test_name, seed,
-           worst_own);
+  $display("LATENCY %s seed=%0d build=%s single-spread decisions within %0d cycles", test_name,
+           seed, BUILD_NAME, worst_own);
   check_all();
 endtask
 
@@ -228,13 +228,20 @@ task automatic test_ratio_random(int count);
   check_all();
 endtask
 
+localparam int FANOUT_RATIOS[8] = '{1, -2, 3, -1, 2, -3, 1, 3};
+
 // Instrument 0 is a leg of 16 spreads and instruments 4 to 7 of four each. Line A carries
-// channel 0 and line B channel 1, both back to back.
+// channel 0 and line B channel 1, both back to back. The ratio build gives instrument 0 a
+// different ratio in each spread and half of the spreads a third leg on a quiet channel.
 task automatic test_fanout16();
   bit [31:0] data;
   configure(1);
   for (int s = 0; s < 16; s++) begin
-    if (s < 8) define_spread(s, 0, 1, 4 + s % 4, -1, 0, 0, 2);
+    if (CFG.ratio_build && s < 8)
+      define_spread(s, 0, FANOUT_RATIOS[s], 4 + s % 4, -1, 8 + s % 4, s % 2, 2);
+    else if (CFG.ratio_build)
+      define_spread(s, 4 + s % 4, 1, 0, FANOUT_RATIOS[s%8], 12 + s % 4, -(s % 2), 6);
+    else if (s < 8) define_spread(s, 0, 1, 4 + s % 4, -1, 0, 0, 2);
     else define_spread(s, 4 + s % 4, 1, 0, -1, 0, 0, 6);
   end
   start_books(1);
@@ -263,7 +270,7 @@ task automatic test_fanout16();
   reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_OVERFLOW_B), data);
   if (data != 0) fail($sformatf("line B overflow counter %0d with 16 spreads", data));
   reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_COALESCED), data);
-  $display("COALESCED %s seed=%0d %0d jobs coalesced", test_name, seed, data);
+  $display("COALESCED %s seed=%0d build=%s %0d jobs coalesced", test_name, seed, BUILD_NAME, data);
   if (data == 0) fail("no coalescing with a leg in 16 spreads at line rate");
   check_all();
 endtask
@@ -277,6 +284,12 @@ task automatic run_ratio_test(string name, output bit handled);
     "ratio_line_rate": test_ratio_line_rate();
     "ratio_random": test_ratio_random(150);
     "fanout16": test_fanout16();
+
+    // The common test body, on ratio spreads in the ratio build
+    "fanout3", "replay256": begin
+      ratio_spreads = CFG.ratio_build;
+      handled = 0;
+    end
     default: handled = 0;
   endcase
 endtask

@@ -638,8 +638,8 @@ task automatic test_replay256();
   wait_lines();
   do reg_read(RFT_REG_STALE_BASE, data); while (data[1] && now - snapshot_end_cycle < 5000);
   latency = now - snapshot_end_cycle;
-  $display("RECOVERY %s seed=%0d 256 buffered incrementals valid within %0d cycles", test_name,
-           seed, latency);
+  $display("RECOVERY %s seed=%0d build=%s 256 buffered incrementals valid within %0d cycles",
+           test_name, seed, BUILD_NAME, latency);
   if (data[1] || latency > 600)
     fail($sformatf("instrument with 256 buffered incrementals valid after %0d cycles", latency));
   check_all();

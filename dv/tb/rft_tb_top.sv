@@ -10,6 +10,7 @@ module rft_tb_top;
   localparam int LADDER_BOUND = 48;
   localparam int RETRACT_BOUND = 4;
   localparam int USED_SPREADS = 8;
+  localparam string BUILD_NAME = CFG.ratio_build ? "ratio" : "calendar";
 
   // Clock, reset and cycle count
   logic   clk = 0;
@@ -132,6 +133,7 @@ module rft_tb_top;
   string first_error = "";
   bit verbose = 0;
   bit near_wrap = 0;
+  bit ratio_spreads = 0;
 
   function automatic void fail(string reason);
     if (errors == 0) first_error = reason;
@@ -942,6 +944,21 @@ module rft_tb_top;
     end
     for (int i = 0; i < USED_INSTRUMENTS; i++)
       reg_write(16'(RFT_REG_INSTRUMENT_BASE + 4 * i), 32'h100 | 32'(i / 4));
+
+    // Same legs and listed spreads with signed ratios, a third leg on spreads 0, 3, 4 and 7, and
+    // still no leg in more than three spreads
+    if (ratio_spreads) begin
+      define_spread(0, 0, 2, 1, -1, 3, 1, 2);
+      define_spread(1, 1, 3, 3, -2, 0, 0);
+      define_spread(2, 0, 1, 3, -3, 0, 0);
+      define_spread(3, 4, 1, 5, -1, 7, -2, 6);
+      define_spread(4, 8, 2, 9, -1, 11, 1, 10);
+      define_spread(5, 12, -1, 13, 1, 0, 0, 14);
+      define_spread(6, 5, 1, 8, -3, 0, 0);
+      define_spread(7, 0, -1, 5, 2, 9, 1);
+      return;
+    end
+
     for (int s = 0; s < USED_SPREADS; s++) begin
       reg_write(
           16'(RFT_REG_SPREAD_BASE + 32 * s + 4),
@@ -1499,8 +1516,8 @@ module rft_tb_top;
       run_ratio_test(test_name, handled);
       if (!handled) run_test(test_name);
     end
-    $write("WORST %s seed=%0d first_decision=%0d decision=%0d (%0d measured) ", test_name, seed,
-           worst_first, worst_decision, decisions_measured);
+    $write("WORST %s seed=%0d build=%s first_decision=%0d decision=%0d (%0d measured) ", test_name,
+           seed, BUILD_NAME, worst_first, worst_decision, decisions_measured);
     $display("ladder=%0d (%0d measured) retract=%0d (%0d measured)", worst_ladder,
              ladders_measured, worst_retract, retracts_measured);
     if (stim.errors > 0) fail(stim.first_error);
