@@ -187,6 +187,8 @@ module rft_tb_top;
     int tag;
     longint bad_cycle;
     bit seen;
+    longint seen_cycle;
+    bit needed;
   } bad_frame_t;
 
   decision_t decisions[$];
@@ -196,6 +198,8 @@ module rft_tb_top;
   rft_model_decision_t model_decisions[$];
   longint tag_start[2][256];
   bit tag_retracted[2][256];
+  bit tag_presented[2][256];
+  int retract_beats = 0;
   int dec_backpressure = 0;
   bit have_number = 0;
   bit [31:0] last_number;
@@ -382,6 +386,8 @@ module rft_tb_top;
       bad.tag = rec.tag;
       bad.bad_cycle = now;
       bad.seen = 0;
+      bad.seen_cycle = -1;
+      bad.needed = tag_presented[line][rec.tag];
       bad_frames.push_back(bad);
     end
   endfunction
@@ -410,6 +416,7 @@ module rft_tb_top;
         model.frame_start(line, rec.tag, rec.channel);
         tag_start[line][rec.tag] = now;
         tag_retracted[line][rec.tag] = 0;
+        tag_presented[line][rec.tag] = 0;
       end
     end
 
@@ -513,12 +520,16 @@ module rft_tb_top;
     tag   = int'(dec_tdata[60:53]);
     first = dec_tdata[31:0];
     if (dec_tdata[52:32] != 0 || dec_tuser != 0) fail("retract beat with non-zero reserved bits");
+    retract_beats++;
+
+    // An older frame of the same tag whose retract was left out is passed over
     foreach (bad_frames[i]) begin
-      if (!found && !bad_frames[i].seen && bad_frames[i].line == line && bad_frames[i].tag == tag)
-      begin
+      if (!found && !bad_frames[i].seen && bad_frames[i].line == line && bad_frames[i].tag == tag &&
+          (bad_frames[i].needed || bad_frames[i].bad_cycle >= tag_start[line][tag])) begin
         int latency;
         found = 1;
         bad_frames[i].seen = 1;
+        bad_frames[i].seen_cycle = now;
         latency = int'(now - bad_frames[i].bad_cycle);
         retracts_measured++;
         if (latency > worst_retract) worst_retract = latency;
@@ -532,6 +543,8 @@ module rft_tb_top;
       extra.tag = tag;
       extra.bad_cycle = now;
       extra.seen = 1;
+      extra.seen_cycle = now;
+      extra.needed = 1;
       extra_retracts.push_back(extra);
     end
 
@@ -551,6 +564,21 @@ module rft_tb_top;
              ));
     end
     tag_retracted[line][tag] = 1;
+  endfunction
+
+  // A decision on the port, taken or not, makes the retracts of its frames needed
+  function automatic void on_present();
+    bit [7:0] tags[2];
+    tags[0] = dec_tuser[47:40];
+    tags[1] = dec_tuser[39:32];
+    for (int line = 0; line < 2; line++) begin
+      if (tags[line] == 0) continue;
+      tag_presented[line][tags[line]] = 1;
+      foreach (bad_frames[i])
+      if (bad_frames[i].line == line && bad_frames[i].tag == int'(tags[line]) &&
+          !bad_frames[i].seen)
+        bad_frames[i].needed = 1;
+    end
   endfunction
 
   function automatic void on_notify();
@@ -700,6 +728,7 @@ module rft_tb_top;
 
       // Outputs, the bounds hold only while order entry is ready
       if (!dec_tready) tready_low_cycle = now;
+      if (dec_tvalid && dec_tdata[63:62] == 2'd1) on_present();
       if (dec_tvalid && dec_tready) on_output();
       if (ladder_rsp_valid && ladder_rsp_ready) begin
         if (ladder_pending.size() == 0) fail("ladder response without request");
@@ -1013,6 +1042,8 @@ module rft_tb_top;
     model_decisions.delete();
     decisions.delete();
     for (int l = 0; l < 2; l++) for (int t = 0; t < 256; t++) tag_retracted[l][t] = 0;
+    for (int l = 0; l < 2; l++) for (int t = 0; t < 256; t++) tag_presented[l][t] = 0;
+    retract_beats = 0;
     for (int s = 0; s < RFT_SPREADS_MAX; s++) begin
       trigger_valid[s] = 0;
       notify_seen[s]   = 0;
@@ -1184,16 +1215,54 @@ module rft_tb_top;
       reg_read(16'(RFT_REG_COUNTER_BASE + 4 * k), data);
       if (verbose && data != 0) $display("[%0d] counter %0d = %0d", now, k, data);
       model_sync();
-      if (data != model.counter(k))
+      if (k == RFT_CNT_RETRACT) begin
+        if (data != retract_beats)
+          fail($sformatf("retract counter %0d, %0d retract beats sent", data, retract_beats));
+        if (data != model.counter(k) - retracts_left_out())
+          fail($sformatf(
+               "retract counter %0d, model %0d with %0d left out",
+               data,
+               model.counter(
+                   k
+               ),
+               retracts_left_out()
+               ));
+      end else if (data != model.counter(k))
         fail($sformatf("counter %0d is %0d, model %0d", k, data, model.counter(k)));
     end
   endtask
 
+  // A retract that no presented decision needs may be left out while an older retract of its
+  // line still waits for the port
+  function automatic bit left_out(bad_frame_t bad);
+    if (bad.seen || bad.needed) return 0;
+    foreach (bad_frames[j])
+    if (bad_frames[j].line == bad.line && bad_frames[j].bad_cycle < bad.bad_cycle &&
+        bad_frames[j].seen && bad_frames[j].seen_cycle >= bad.bad_cycle)
+      return 1;
+    foreach (extra_retracts[j])
+    if (extra_retracts[j].line == bad.line && extra_retracts[j].seen_cycle >= bad.bad_cycle)
+      return 1;
+    return 0;
+  endfunction
+
+  function automatic int retracts_left_out();
+    int count = 0;
+    foreach (bad_frames[i]) if (left_out(bad_frames[i])) count++;
+    return count;
+  endfunction
+
   // A frame killed by a full journal is retracted without a bad end at the port
   task automatic check_retracts();
     foreach (bad_frames[i])
-      if (!bad_frames[i].seen)
-        fail($sformatf("no retract for line %0d tag %0d", bad_frames[i].line, bad_frames[i].tag));
+      if (!bad_frames[i].seen && !left_out(bad_frames[i]))
+        fail($sformatf(
+             "no retract for line %0d tag %0d (bad end at %0d, decision presented %0d)",
+             bad_frames[i].line,
+             bad_frames[i].tag,
+             bad_frames[i].bad_cycle,
+             bad_frames[i].needed
+             ));
     foreach (extra_retracts[i]) begin
       bit found;
       found = 0;
