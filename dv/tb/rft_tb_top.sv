@@ -1349,7 +1349,8 @@ module rft_tb_top;
     model.take_decision_records(records);
     foreach (records[i]) model_decisions.push_back(records[i]);
 
-    // Model decisions that order entry keeps
+    // Model decisions that order entry keeps. A retract reaches only up to its bad end, because
+    // a later frame of the line can reuse the tag.
     foreach (model_decisions[i]) begin
       bit cancelled;
       int index;
@@ -1359,6 +1360,8 @@ module rft_tb_top;
         tag = model_retracts[r].line ? model_decisions[i].tags.tag_b : model_decisions[i].tags.tag_a;
         if (tag == model_retracts[r].tag && serial_at_or_after(
                 model_decisions[i].number, model_retracts[r].first_decision
+            ) && !serial_at_or_after(
+                model_decisions[i].number, model_retracts[r].end_decision
             ))
           cancelled = 1;
       end
