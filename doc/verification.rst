@@ -28,10 +28,50 @@ count:
        timing-independent counter compared with the model at the end
    * - ``dv/tb_ratio`` (``dv/tests/cases/ratio.list``)
      - the same testbench on the ratio build, with crack and butterfly
-       spreads
+       spreads. ``fanout3``, ``fanout16`` and ``replay256`` run there with
+       signed ratios and third legs, so every acceptance figure is measured
+       on both builds, and each figure line names its build.
 
 Every run starts from random flop and RAM contents (Verilator
 ``--x-initial unique`` and ``+verilator+rand+reset+2``) with assertions on.
+
+Decisions and retracts
+----------------------
+
+The top-level testbench plays order entry. It cancels a received decision
+when a retract arrives with the decision's tag for that line and a first
+number at or before the decision's number, and the model cancels its own
+decisions with its own retracts. At the end of a test we match the live
+decisions one to one. For each spread and direction, every decision of the
+block must consume the next model decision of the same price and quantity,
+so a decision sent twice without a retract finds nothing left to match. The
+block can make fewer decisions than the model, because it coalesces jobs,
+drops decisions when its queue is full and loses a job to an uncorrectable
+error, so the check depends on its counters at the end.
+
+.. list-table:: Decision check
+   :header-rows: 1
+
+   * - block counters at the end
+     - check
+   * - no coalesced job, no dropped decision, no uncorrectable ECC error
+     - the block's list equals the model's
+   * - coalesced jobs or uncorrectable errors, no dropped decision
+     - every block decision matches in order, and the last one equals the
+       model's last whenever the model's latest job made that decision
+   * - dropped decisions
+     - every block decision matches in order
+
+A bad frame without a retract beat is accepted only in the case that the
+interface specification allows under "Retracts under back-pressure". No
+decision carrying its tag may have been presented since its frame started,
+and an older retract of the same line must have reached the port at or after
+the bad end. The retract counter must equal the retract beats seen.
+
+We checked the decision match on a copy of the RTL in which ``rft_dec`` sends
+its first decision a second time with a new number. ``startup``,
+``book_ops``, ``random 1``, ``fanout3`` and ``stress 1`` then fail with the
+one-to-one match and pass with the earlier check by value.
 
 Formal proofs
 -------------
