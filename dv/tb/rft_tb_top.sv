@@ -10,6 +10,7 @@ module rft_tb_top;
   localparam int LADDER_BOUND = 48;
   localparam int RETRACT_BOUND = 4;
   localparam int USED_SPREADS = 8;
+  localparam string BUILD_NAME = CFG.ratio_build ? "ratio" : "calendar";
 
   // Clock, reset and cycle count
   logic   clk = 0;
@@ -132,6 +133,7 @@ module rft_tb_top;
   string first_error = "";
   bit verbose = 0;
   bit near_wrap = 0;
+  bit ratio_spreads = 0;
 
   function automatic void fail(string reason);
     if (errors == 0) first_error = reason;
@@ -185,14 +187,19 @@ module rft_tb_top;
     int tag;
     longint bad_cycle;
     bit seen;
+    longint seen_cycle;
+    bit needed;
   } bad_frame_t;
 
   decision_t decisions[$];
   bad_frame_t bad_frames[$];
   bad_frame_t extra_retracts[$];
   rft_model_retract_t model_retracts[$];
+  rft_model_decision_t model_decisions[$];
   longint tag_start[2][256];
   bit tag_retracted[2][256];
+  bit tag_presented[2][256];
+  int retract_beats = 0;
   int dec_backpressure = 0;
   bit have_number = 0;
   bit [31:0] last_number;
@@ -379,6 +386,8 @@ module rft_tb_top;
       bad.tag = rec.tag;
       bad.bad_cycle = now;
       bad.seen = 0;
+      bad.seen_cycle = -1;
+      bad.needed = tag_presented[line][rec.tag];
       bad_frames.push_back(bad);
     end
   endfunction
@@ -407,6 +416,7 @@ module rft_tb_top;
         model.frame_start(line, rec.tag, rec.channel);
         tag_start[line][rec.tag] = now;
         tag_retracted[line][rec.tag] = 0;
+        tag_presented[line][rec.tag] = 0;
       end
     end
 
@@ -510,12 +520,16 @@ module rft_tb_top;
     tag   = int'(dec_tdata[60:53]);
     first = dec_tdata[31:0];
     if (dec_tdata[52:32] != 0 || dec_tuser != 0) fail("retract beat with non-zero reserved bits");
+    retract_beats++;
+
+    // An older frame of the same tag whose retract was left out is passed over
     foreach (bad_frames[i]) begin
-      if (!found && !bad_frames[i].seen && bad_frames[i].line == line && bad_frames[i].tag == tag)
-      begin
+      if (!found && !bad_frames[i].seen && bad_frames[i].line == line && bad_frames[i].tag == tag &&
+          (bad_frames[i].needed || bad_frames[i].bad_cycle >= tag_start[line][tag])) begin
         int latency;
         found = 1;
         bad_frames[i].seen = 1;
+        bad_frames[i].seen_cycle = now;
         latency = int'(now - bad_frames[i].bad_cycle);
         retracts_measured++;
         if (latency > worst_retract) worst_retract = latency;
@@ -529,6 +543,8 @@ module rft_tb_top;
       extra.tag = tag;
       extra.bad_cycle = now;
       extra.seen = 1;
+      extra.seen_cycle = now;
+      extra.needed = 1;
       extra_retracts.push_back(extra);
     end
 
@@ -548,6 +564,21 @@ module rft_tb_top;
              ));
     end
     tag_retracted[line][tag] = 1;
+  endfunction
+
+  // A decision on the port, taken or not, makes the retracts of its frames needed
+  function automatic void on_present();
+    bit [7:0] tags[2];
+    tags[0] = dec_tuser[47:40];
+    tags[1] = dec_tuser[39:32];
+    for (int line = 0; line < 2; line++) begin
+      if (tags[line] == 0) continue;
+      tag_presented[line][tags[line]] = 1;
+      foreach (bad_frames[i])
+      if (bad_frames[i].line == line && bad_frames[i].tag == int'(tags[line]) &&
+          !bad_frames[i].seen)
+        bad_frames[i].needed = 1;
+    end
   endfunction
 
   function automatic void on_notify();
@@ -697,6 +728,7 @@ module rft_tb_top;
 
       // Outputs, the bounds hold only while order entry is ready
       if (!dec_tready) tready_low_cycle = now;
+      if (dec_tvalid && dec_tdata[63:62] == 2'd1) on_present();
       if (dec_tvalid && dec_tready) on_output();
       if (ladder_rsp_valid && ladder_rsp_ready) begin
         if (ladder_pending.size() == 0) fail("ladder response without request");
@@ -941,6 +973,21 @@ module rft_tb_top;
     end
     for (int i = 0; i < USED_INSTRUMENTS; i++)
       reg_write(16'(RFT_REG_INSTRUMENT_BASE + 4 * i), 32'h100 | 32'(i / 4));
+
+    // Same legs and listed spreads with signed ratios, a third leg on spreads 0, 3, 4 and 7, and
+    // still no leg in more than three spreads
+    if (ratio_spreads) begin
+      define_spread(0, 0, 2, 1, -1, 3, 1, 2);
+      define_spread(1, 1, 3, 3, -2, 0, 0);
+      define_spread(2, 0, 1, 3, -3, 0, 0);
+      define_spread(3, 4, 1, 5, -1, 7, -2, 6);
+      define_spread(4, 8, 2, 9, -1, 11, 1, 10);
+      define_spread(5, 12, -1, 13, 1, 0, 0, 14);
+      define_spread(6, 5, 1, 8, -3, 0, 0);
+      define_spread(7, 0, -1, 5, 2, 9, 1);
+      return;
+    end
+
     for (int s = 0; s < USED_SPREADS; s++) begin
       reg_write(
           16'(RFT_REG_SPREAD_BASE + 32 * s + 4),
@@ -992,8 +1039,11 @@ module rft_tb_top;
     bad_frames.delete();
     extra_retracts.delete();
     model_retracts.delete();
+    model_decisions.delete();
     decisions.delete();
     for (int l = 0; l < 2; l++) for (int t = 0; t < 256; t++) tag_retracted[l][t] = 0;
+    for (int l = 0; l < 2; l++) for (int t = 0; t < 256; t++) tag_presented[l][t] = 0;
+    retract_beats = 0;
     for (int s = 0; s < RFT_SPREADS_MAX; s++) begin
       trigger_valid[s] = 0;
       notify_seen[s]   = 0;
@@ -1165,16 +1215,54 @@ module rft_tb_top;
       reg_read(16'(RFT_REG_COUNTER_BASE + 4 * k), data);
       if (verbose && data != 0) $display("[%0d] counter %0d = %0d", now, k, data);
       model_sync();
-      if (data != model.counter(k))
+      if (k == RFT_CNT_RETRACT) begin
+        if (data != retract_beats)
+          fail($sformatf("retract counter %0d, %0d retract beats sent", data, retract_beats));
+        if (data != model.counter(k) - retracts_left_out())
+          fail($sformatf(
+               "retract counter %0d, model %0d with %0d left out",
+               data,
+               model.counter(
+                   k
+               ),
+               retracts_left_out()
+               ));
+      end else if (data != model.counter(k))
         fail($sformatf("counter %0d is %0d, model %0d", k, data, model.counter(k)));
     end
   endtask
 
+  // A retract that no presented decision needs may be left out while an older retract of its
+  // line still waits for the port
+  function automatic bit left_out(bad_frame_t bad);
+    if (bad.seen || bad.needed) return 0;
+    foreach (bad_frames[j])
+    if (bad_frames[j].line == bad.line && bad_frames[j].bad_cycle < bad.bad_cycle &&
+        bad_frames[j].seen && bad_frames[j].seen_cycle >= bad.bad_cycle)
+      return 1;
+    foreach (extra_retracts[j])
+    if (extra_retracts[j].line == bad.line && extra_retracts[j].seen_cycle >= bad.bad_cycle)
+      return 1;
+    return 0;
+  endfunction
+
+  function automatic int retracts_left_out();
+    int count = 0;
+    foreach (bad_frames[i]) if (left_out(bad_frames[i])) count++;
+    return count;
+  endfunction
+
   // A frame killed by a full journal is retracted without a bad end at the port
   task automatic check_retracts();
     foreach (bad_frames[i])
-      if (!bad_frames[i].seen)
-        fail($sformatf("no retract for line %0d tag %0d", bad_frames[i].line, bad_frames[i].tag));
+      if (!bad_frames[i].seen && !left_out(bad_frames[i]))
+        fail($sformatf(
+             "no retract for line %0d tag %0d (bad end at %0d, decision presented %0d)",
+             bad_frames[i].line,
+             bad_frames[i].tag,
+             bad_frames[i].bad_cycle,
+             bad_frames[i].needed
+             ));
     foreach (extra_retracts[i]) begin
       bit found;
       found = 0;
@@ -1188,74 +1276,185 @@ module rft_tb_top;
     end
   endtask
 
-  // Surviving decisions against the model's, by value. How many jobs a spread gets, and so
-  // how often a decision repeats, depends on timing, so every decision of the block must be
-  // one of the model's, and every one of the model's must appear once the block has neither
-  // coalesced a job nor dropped a decision.
+  function automatic bit [63:0] decision_key(decision_t dec);
+    return {2'd1, 6'(dec.spread), dec.direction, dec.price, dec.quantity};
+  endfunction
+
+  function automatic string beat_text(bit [63:0] beat);
+    return $sformatf(
+        "spread %0d dir %0d price %0d qty %0d",
+        beat[61:56],
+        beat[55],
+        longint'($signed(
+            beat[54:19]
+        )),
+        beat[18:0]
+    );
+  endfunction
+
+  // The decision that the model's latest job of a spread makes with the registers as they are
+  // now, or 0 when it makes none
+  function automatic bit [63:0] model_final_decision(int spread, bit direction);
+    rft_ladder_t ladder;
+    rft_kind_e kind;
+    bit unused_valid;
+    int unsigned unused_version;
+    bit [RFT_KINDS-1:0] validity;
+    bit enable;
+    longint limit;
+    longint minimum;
+    longint maximum;
+    longint price;
+    longint quantity;
+    kind = direction ? RFT_KIND_IN_BID : RFT_KIND_IN_ASK;
+    ladder = model.published(spread, kind, unused_valid, unused_version);
+    validity = model.published_validity(spread);
+    model.threshold(spread, int'(direction), enable, limit, minimum, maximum);
+    price = longint'($signed(ladder[0].price));
+    quantity = longint'(ladder[0].quantity);
+    if (minimum == 0) minimum = 1;
+    if (!model.decisions_enable() || !enable || !validity[kind] ||
+        quantity == 0 || maximum == 0 || quantity < minimum)
+      return 0;
+    if (direction == RFT_DIR_BUY ? price > limit : price < limit) return 0;
+    return {
+      2'd1,
+      6'(spread),
+      direction,
+      ladder[0].price,
+      RFT_DEC_QTY_W'((quantity < maximum) ? quantity : maximum)
+    };
+  endfunction
+
+  // Live decisions against the model's, one to one and in the model's order per spread and
+  // direction. The block may coalesce jobs, drop decisions and lose a job to a double-bit error
+  // where the model decides, so the lists must be equal only when none of that happened.
+  // Otherwise each block decision must still consume a model decision of its own, and without
+  // drops the last one must be the model's last, whenever the model's latest job made it.
   task automatic check_decisions();
-    rft_model_decision_t expected[$];
-    rft_model_retract_t retracts[$];
-    int count[bit [63:0]];
+    rft_model_decision_t records[$];
+    bit [63:0] expected[2*RFT_SPREADS_MAX][$];
+    bit [31:0] expected_number[2*RFT_SPREADS_MAX][$];
+    bit [63:0] seen[2*RFT_SPREADS_MAX][$];
+    bit [31:0] seen_number[2*RFT_SPREADS_MAX][$];
     bit [31:0] coalesced;
     bit [31:0] dropped;
+    bit [31:0] uncorrected;
+    bit exact;
     reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_COALESCED), coalesced);
     reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_DECISION_DROPPED), dropped);
+    reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_ECC_UNCORRECTED), uncorrected);
+    exact = (coalesced == 0 && dropped == 0 && uncorrected == 0);
     model_sync();
-    model.take_decision_records(expected);
-    retracts = model_retracts;
-    foreach (expected[i]) begin
-      bit [63:0] key;
+    model.take_decision_records(records);
+    foreach (records[i]) model_decisions.push_back(records[i]);
+
+    // Model decisions that order entry keeps. A retract reaches only up to its bad end, because
+    // a later frame of the line can reuse the tag.
+    foreach (model_decisions[i]) begin
       bit cancelled;
+      int index;
       cancelled = 0;
-      foreach (retracts[r]) begin
+      foreach (model_retracts[r]) begin
         bit [7:0] tag;
-        tag = retracts[r].line ? expected[i].tags.tag_b : expected[i].tags.tag_a;
-        if (tag == retracts[r].tag && serial_at_or_after(
-                expected[i].number, retracts[r].first_decision
+        tag = model_retracts[r].line ? model_decisions[i].tags.tag_b : model_decisions[i].tags.tag_a;
+        if (tag == model_retracts[r].tag && serial_at_or_after(
+                model_decisions[i].number, model_retracts[r].first_decision
+            ) && !serial_at_or_after(
+                model_decisions[i].number, model_retracts[r].end_decision
             ))
           cancelled = 1;
       end
       if (cancelled) continue;
-      key = model.decision_beat(expected[i]);
-      count[key] = count.exists(key) ? count[key] + 1 : 1;
+      index = 2 * int'(model_decisions[i].spread) + int'(model_decisions[i].direction);
+      expected[index].push_back(model.decision_beat(model_decisions[i]));
+      expected_number[index].push_back(model_decisions[i].number);
     end
+
+    // Block decisions that order entry keeps
     foreach (decisions[i]) begin
-      bit [63:0] key;
+      int index;
       if (decisions[i].cancelled) continue;
-      key = {
-        2'd1,
-        6'(decisions[i].spread),
-        decisions[i].direction,
-        decisions[i].price,
-        decisions[i].quantity
-      };
-      if (count.exists(key)) count[key] = 0;
-      else
-        fail($sformatf(
-             "decision spread %0d dir %0d price %0d qty %0d not in the model",
-             decisions[i].spread,
-             decisions[i].direction,
-             $signed(
-                 decisions[i].price
-             ),
-             decisions[i].quantity
-             ));
+      index = 2 * decisions[i].spread + int'(decisions[i].direction);
+      seen[index].push_back(decision_key(decisions[i]));
+      seen_number[index].push_back(decisions[i].number);
     end
-    foreach (count[key])
-      if (count[key] > 0 && coalesced == 0 && dropped == 0)
+
+    // Each block decision consumes the next model decision of equal value
+    for (int index = 0; index < 2 * RFT_SPREADS_MAX; index++) begin
+      int next;
+      bit [63:0] final_decision;
+      next = 0;
+      for (int i = 0; i < seen[index].size(); i++) begin
+        int found;
+        found = -1;
+        for (int m = next; m < expected[index].size() && found < 0; m++)
+        if (expected[index][m] == seen[index][i]) found = m;
+        if (found < 0) begin
+          fail($sformatf(
+               "decision %0d (%s) has no model decision left to match, %0d of %0d used",
+               seen_number[index][i],
+               beat_text(
+                   seen[index][i]
+               ),
+               next,
+               expected[index].size()
+               ));
+          break;
+        end
+        if (exact && found != next)
+          fail($sformatf(
+               "model decision %0d (%s) missing before block decision %0d",
+               expected_number[index][next],
+               beat_text(
+                   expected[index][next]
+               ),
+               seen_number[index][i]
+               ));
+        next = found + 1;
+      end
+      if (exact && next < expected[index].size())
         fail($sformatf(
-             "model decision spread %0d dir %0d price %0d missing",
-             key[61:56],
-             key[55],
-             $signed(
-                 key[54:19]
+             "model decision %0d (%s) missing, block made %0d of %0d",
+             expected_number[index][next],
+             beat_text(
+                 expected[index][next]
+             ),
+             seen[index].size(),
+             expected[index].size()
+             ));
+
+      // The latest job runs on the final books in both, whatever was coalesced before it
+      if (exact || dropped != 0 || expected[index].size() == 0) continue;
+      final_decision = model_final_decision(index / 2, index[0]);
+      if (final_decision == 0 || final_decision != expected[index][$]) continue;
+      if (seen[index].size() == 0)
+        fail($sformatf(
+             "last model decision %0d (%s) missing, block made none",
+             expected_number[index][$],
+             beat_text(
+                 final_decision
              )
              ));
+      else if (seen[index][$] != final_decision)
+        fail($sformatf(
+             "last decision %0d (%s), model's last %0d (%s)",
+             seen_number[index][$],
+             beat_text(
+                 seen[index][$]
+             ),
+             expected_number[index][$],
+             beat_text(
+                 final_decision
+             )
+             ));
+    end
   endtask
 
   localparam int LINE_RATE_ZERO[3] = '{RFT_CNT_OVERFLOW_A, RFT_CNT_OVERFLOW_B, RFT_CNT_COALESCED};
 
   task automatic do_check_all();
+    rft_model_retract_t retracts[$];
     wait_quiet();
     do_check_ladders();
     do_check_books();
@@ -1264,7 +1463,8 @@ module rft_tb_top;
     model_sync();
     check_generator();
     model_sync();
-    model.take_retracts(model_retracts);
+    model.take_retracts(retracts);
+    foreach (retracts[i]) model_retracts.push_back(retracts[i]);
     check_retracts();
     check_decisions();
   endtask
@@ -1388,8 +1588,8 @@ module rft_tb_top;
       run_ratio_test(test_name, handled);
       if (!handled) run_test(test_name);
     end
-    $write("WORST %s seed=%0d first_decision=%0d decision=%0d (%0d measured) ", test_name, seed,
-           worst_first, worst_decision, decisions_measured);
+    $write("WORST %s seed=%0d build=%s first_decision=%0d decision=%0d (%0d measured) ", test_name,
+           seed, BUILD_NAME, worst_first, worst_decision, decisions_measured);
     $display("ladder=%0d (%0d measured) retract=%0d (%0d measured)", worst_ladder,
              ladders_measured, worst_retract, retracts_measured);
     if (stim.errors > 0) fail(stim.first_error);
