@@ -15,6 +15,9 @@ count:
    * - ``dv/model``
      - the model against hand-worked cases of the specification and against
        random traffic whose books are known by construction
+   * - ``dv/unit/regs``
+     - the C register header ``sw/rft_regs.h`` against the register map that
+       ``rft_csr`` implements in both builds (see below)
    * - ``dv/unit/book``
      - the update pipeline, forwarding, SECDED, journal and rollback of
        ``rft_book`` against a behavioural book model in the testbench
@@ -32,6 +35,56 @@ count:
 
 Every run starts from random flop and RAM contents (Verilator
 ``--x-initial unique`` and ``+verilator+rand+reset+2``) with assertions on.
+
+Register header check
+---------------------
+
+``sw/rft_regs.h`` is written by hand, so ``dv/unit/regs`` checks it against
+the RTL both ways. A small C program (``header_map.c``) includes the header
+and prints every macro and enumerator as ``NAME 0xVALUE`` lines, with one line
+per instance of an indexed register (``RFT_SPREAD_CTRL(5) 0x000008a0``). The
+testbench ``tb_regs.sv`` prints the same names from the RTL, built once per
+build:
+
+- the register addresses, strides, ID value, counter indices, beat types and
+  directions of ``rft_pkg``, with the sizes from the build's configuration
+- the map that ``rft_csr`` really decodes, found by probing it over
+  AXI4-Lite. Every word of the 64 KiB space is written with ones and put back,
+  and each configuration field that moves is then mapped with a walking one,
+  which gives its register, shift and mask. The read side is found by full
+  read scans while one status input at a time is driven, with values that
+  appear nowhere else for the sequence view and stale map, and with counter
+  ``k`` pulsed ``k + 1`` times so that its value names it.
+- the reset values of the gap timeout and duration limit
+
+``compare.sh`` then checks that the header program uses every macro and
+enumerator of the header, that the testbench prints every ``RFT_REG_*``
+address of the package, and that the two sorted maps are identical. The
+probe also fails on a write that moves no known field and on a field whose
+bits are out of order. Each of these one-sided changes was made on a copy and
+failed the check, while the unchanged files pass:
+
+.. list-table:: Changes that the register check catches
+   :header-rows: 1
+
+   * - change
+     - failing check
+   * - ``RFT_SPREAD_STRIDE`` 0x20 to 0x24 in the header
+     - ``regs_map`` (380 lines differ)
+   * - ``RFT_THRESHOLD_QUANTITY_MASK`` narrowed in the header
+     - ``regs_map``
+   * - two counter indices swapped in the header
+     - ``regs_map``
+   * - a new macro in the header only
+     - ``regs_header_names``
+   * - two counter indices swapped in ``rft_pkg``
+     - ``regs_map``
+   * - a new ``RFT_REG_*`` address in ``rft_pkg`` only
+     - ``regs_package_names``
+   * - the channel group register moved in ``rft_csr``
+     - ``regs_map``
+   * - the instrument enable bit moved in ``rft_csr``
+     - ``regs_map``
 
 Formal proofs
 -------------

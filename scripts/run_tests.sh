@@ -4,7 +4,7 @@ set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${BUILD:-$root/build}
 known=$root/dv/tests/cases/known_failures.txt
-suites=(dv/model dv/unit/book dv/unit/syst dv/tb dv/tb_ratio)
+suites=(dv/model dv/unit/regs dv/unit/book dv/unit/syst dv/tb dv/tb_ratio)
 mkdir -p "$build/logs"
 
 passed=0
