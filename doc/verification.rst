@@ -208,21 +208,29 @@ later draw only adds rows.
 
 ``make mutants`` runs ``scripts/mutants_run.sh``. It copies ``rtl/`` and ``dv/``
 once, builds the unchanged copy and runs every test that the table names, and
-then, for each row, copies that snapshot to ``build/mutants/<id>/``, checks that
-the line still holds the old text, replaces it, builds only the suite of the
-row's test and runs that test. Top-level tests run the testbench binary with
-``+TEST`` and ``+SEED``. The unit suites run every test in one simulation, so
-the row's test is read from the log, and an assertion that stops the
-simulation before that test reports also counts against it. At most three
-mutants build at once, with two jobs each.
+for each row copies that snapshot to ``build/mutants/<id>/``, finds the line,
+replaces it, builds only the suite of the row's test and runs that test.
+Top-level tests run the testbench binary with ``+TEST`` and ``+SEED``. The
+unit suites run every test in one simulation, so the row's test is read from
+the log, and an assertion that stops the simulation before that test reports
+also counts against it. Rows and the unchanged builds share ``nproc`` slots
+(``MUTANT_JOBS`` overrides it), each building with one job.
+
+The line numbers are those of the commit named in the table. When a line no
+longer holds its old text, the script follows it through a diff against that
+commit, and failing that takes the nearest copy of the old text within 200
+lines. A row whose old text is gone is reported as ``line gone``, and one with
+two copies equally near as ``line ambiguous``. The row's printed line then
+gives both line numbers.
 
 A fault is killed when its test fails, which includes an assertion and the
-testbench's cycle watchdog. A build error, a line that has gone or a
-wall-clock time-out is never a kill, and a row whose test fails on the
-unchanged copy is not judged. The script prints one line per row and a final
-``N killed, N survived`` line, and it fails if a survivor is not waived or a
-row could not be judged. A survivor gets a new test or an equivalence proof
-(eqy or mcy). At most two may be waived, each with its reason in the table.
+testbench's cycle watchdog. A build error, a line that has gone, a wall-clock
+time-out or a crash with neither a failing check nor an assertion is never a
+kill, and a row whose test fails on the unchanged copy is not judged. The
+script prints one line per row and a final ``N killed, N survived`` line, and
+it fails if a survivor is not waived or a row could not be judged. A survivor
+gets a new test or an equivalence proof (eqy or mcy). At most two may be
+waived, each with its reason in the table.
 
 The last full run (``make mutants``) killed 24 faults, 10 of them through an
 assertion or the cycle watchdog, and left 5 survivors. One more is waived.

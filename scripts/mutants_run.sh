@@ -5,10 +5,9 @@ set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 table=$root/dv/tests/cases/mutants.tsv
 work=${BUILD:-$root/build}/mutants
-parallel=${MUTANT_JOBS:-3}
+parallel=${MUTANT_JOBS:-$(nproc)}
 build_timeout=${MUTANT_BUILD_TIMEOUT:-2400}
 run_timeout=${MUTANT_RUN_TIMEOUT:-1800}
-[ "$parallel" -gt 3 ] && parallel=3
 mkdir -p "$work"
 
 # Rows as id, file, line, old, new, test, waiver
@@ -35,37 +34,56 @@ copy_tree() {
   cp -r "$source/rtl" "$source/dv" "$dir/"
 }
 
-# The table numbers lines as they were at the draw, so a line that has moved since is followed
-# through a diff against that commit
+# The table numbers lines as they were at the draw. A line that has moved since is followed
+# through a diff against that commit, or else found as the nearest copy of its old text.
+# Exit 3: the old text is gone. Exit 4: two copies are equally near.
 apply_fault() {
   python3 - "$root" "$base" "$@" <<'EOF'
 import difflib, pathlib, subprocess, sys
 root, base, path, file, number, old, new = sys.argv[1:8]
 path, number = pathlib.Path(path), int(number)
+window = 200
 lines = path.read_text().split("\n")
-if not (number <= len(lines) and lines[number - 1].strip() == old):
-    drawn = subprocess.run(["git", "-C", root, "show", f"{base}:{file}"], capture_output=True,
-                           text=True).stdout.split("\n")
+
+
+def holds(n):
+    return 1 <= n <= len(lines) and lines[n - 1].strip() == old
+
+
+target = number if holds(number) else None
+if target is None:
     moved = None
-    matcher = difflib.SequenceMatcher(None, drawn, lines, autojunk=False)
-    for start, target, size in matcher.get_matching_blocks():
-        if start < number <= start + size:
-            moved = number - start + target
-    if not base or moved is None or lines[moved - 1].strip() != old:
-        sys.exit(3)
-    print(f"line {number} is now line {moved}")
-    number = moved
-text = lines[number - 1]
-lines[number - 1] = text[:len(text) - len(text.lstrip())] + new
+    drawn = subprocess.run(["git", "-C", root, "show", f"{base}:{file}"], capture_output=True,
+                           text=True)
+    if base and drawn.returncode == 0:
+        matcher = difflib.SequenceMatcher(None, drawn.stdout.split("\n"), lines, autojunk=False)
+        for start, there, size in matcher.get_matching_blocks():
+            if start < number <= start + size:
+                moved = number - start + there
+    if moved is not None and holds(moved):
+        target = moved
+    else:
+        centre = moved or number
+        near = sorted((abs(n - centre), n) for n in range(1, len(lines) + 1)
+                      if holds(n) and abs(n - centre) <= window)
+        if not near:
+            sys.exit(3)
+        if len(near) > 1 and near[0][0] == near[1][0]:
+            sys.exit(4)
+        target = near[0][1]
+    print(f"line {number} is now line {target}")
+text = lines[target - 1]
+lines[target - 1] = text[:len(text) - len(text.lstrip())] + new
 path.write_text("\n".join(lines))
+print(target)
 EOF
 }
 
 build_test() {
   local dir=$1 suite=$2 name=$3
   case $suite in
-    tb) timeout "$build_timeout" make -C "$dir/dv/tb" build BUILD="$dir/tb" JOBS=2 ;;
-    unit/book) timeout "$build_timeout" make -C "$dir/dv/unit/book" build BUILD="$dir/unit_book" JOBS=2 ;;
+    tb) timeout "$build_timeout" make -C "$dir/dv/tb" build BUILD="$dir/tb" JOBS=1 ;;
+    unit/book) timeout "$build_timeout" make -C "$dir/dv/unit/book" build BUILD="$dir/unit_book" JOBS=1 ;;
     unit/syst)
       local flavor=calendar
       case $name in ratio_*) flavor=ratio ;; esac
@@ -76,7 +94,9 @@ build_test() {
   esac
 }
 
-# Prints pass, fail: <reason> or timeout
+# Prints pass, fail: <reason>, timeout or no verdict: <reason>. A test fails when it reports
+# FAIL (a check or the cycle watchdog) or the simulator reports an assertion. A crash with
+# neither is no verdict.
 run_test() {
   local dir=$1 suite=$2 name=$3 seed=$4 log status
   log=$dir/run-$name.log
@@ -88,8 +108,10 @@ run_test() {
       [ $status -eq 124 ] && { echo timeout; return; }
       if [ $status -eq 0 ] && grep -q "^PASS $name seed=$seed" "$log" && ! grep -q "%Error" "$log"; then
         echo pass
+      elif grep -qE '^FAIL|%Error|%Fatal' "$log"; then
+        echo "fail: $(grep -m1 -E '^FAIL|%Error|%Fatal' "$log")"
       else
-        echo "fail: $(grep -m1 -E '^FAIL|%Error' "$log" || echo "exit $status")"
+        echo "no verdict: exit $status"
       fi
       ;;
     unit/*)
@@ -109,8 +131,10 @@ run_test() {
         echo pass
       elif grep -q "^FAIL $name:" "$log"; then
         echo "fail: $(grep -m1 "^FAIL $name:" "$log")"
+      elif grep -qE '%Error|%Fatal' "$log"; then
+        echo "fail: stopped before $name reported, $(grep -m1 -E '%Error|%Fatal' "$log")"
       else
-        echo "fail: stopped before $name reported, $(grep -m1 -E '%Error|%Fatal' "$log" || echo "exit $status")"
+        echo "no verdict: stopped before $name reported, exit $status"
       fi
       ;;
   esac
@@ -118,20 +142,31 @@ run_test() {
 
 run_row() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
-  local dir=$work/$id suite name seed outcome
+  local dir=$work/$id suite name seed outcome status
   read -r suite name seed <<<"$test"
   copy_tree "$dir"
-  apply_fault "$dir/$file" "$file" "$line" "$old" "$new" >"$dir/apply.log"
-  [ $? -eq 3 ] && { echo "line gone" >"$dir/result"; return; }
-  if ! build_test "$dir" "$suite" "$name" >"$dir/build.log" 2>&1; then
+  apply_fault "$dir/$file" "$file" "$line" "$old" "$new" >"$dir/apply.log" 2>&1
+  status=$?
+  case $status in
+    0) tail -n 1 "$dir/apply.log" >"$dir/line" ;;
+    3) echo "line gone" >"$dir/result"; return ;;
+    4) echo "line ambiguous, two copies of the old text equally near" >"$dir/result"; return ;;
+    *) echo "not applied, $(tail -n 1 "$dir/apply.log")" >"$dir/result"; return ;;
+  esac
+  build_test "$dir" "$suite" "$name" >"$dir/build.log" 2>&1
+  status=$?
+  if [ $status -eq 124 ]; then
+    echo "build timeout" >"$dir/result"
+    return
+  elif [ $status -ne 0 ]; then
     echo "no build" >"$dir/result"
     return
   fi
   outcome=$(run_test "$dir" "$suite" "$name" "${seed:-1}")
   case $outcome in
     pass) echo survived >"$dir/result" ;;
-    timeout) echo "timeout" >"$dir/result" ;;
-    *) echo "killed ${outcome#fail: }" >"$dir/result" ;;
+    fail:*) echo "killed ${outcome#fail: }" >"$dir/result" ;;
+    *) echo "$outcome" >"$dir/result" ;;
   esac
 }
 
@@ -155,7 +190,9 @@ throttle() {
   while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do wait -n; done
 }
 
-# Baseline: the unchanged design must pass every test that the table names
+# The unchanged design must pass every test that the table names. Its builds share the slots
+# with the mutants, and a row whose test fails unchanged is not judged.
+start=$(date +%s)
 groups=$(echo "$rows" | awk -F'\t' '{split($9, t, " "); g = t[1]; gsub("/", "-", g)
   if (t[1] == "unit/syst") g = g ((t[2] ~ /^ratio_/) ? "-ratio" : "-calendar"); print g}' | sort -u)
 for group in $groups; do
@@ -164,7 +201,13 @@ for group in $groups; do
   throttle
   run_baseline "$work/baseline-$group" "$tests" &
 done
+
+while IFS=$'\t' read -r id unit class file line operator old new test waiver; do
+  throttle
+  run_row "$id" "$file" "$line" "$old" "$new" "$test" &
+done <<<"$rows"
 wait
+
 declare -A base
 for group in $groups; do
   while IFS='|' read -r test outcome; do
@@ -172,14 +215,6 @@ for group in $groups; do
     [ "$outcome" = pass ] || echo "BASELINE FAIL $test: $outcome"
   done <"$work/baseline-$group/result"
 done
-
-# Mutants
-while IFS=$'\t' read -r id unit class file line operator old new test waiver; do
-  [ "${base[$test]:-}" = pass ] || continue
-  throttle
-  run_row "$id" "$file" "$line" "$old" "$new" "$test" &
-done <<<"$rows"
-wait
 
 killed=0
 survived=0
@@ -203,9 +238,12 @@ while IFS=$'\t' read -r id unit class file line operator old new test waiver; do
       ;;
     *) other=$((other + 1)) ;;
   esac
+  now=$(cat "$work/$id/line" 2>/dev/null || echo "$line")
+  [ "$now" != "$line" ] && line="$line, now $now"
   printf '%s %-5s %-8s %s:%s %s | %s\n' "$id" "$unit" "$class" "$file" "$line" "$test" "$result"
 done <<<"$rows"
 
-echo "$waived waived, $other not judged (line gone, no build, time-out or failing baseline)"
+echo "$waived waived, $other not judged (line gone, no build, time-out, no verdict or failing baseline)"
+echo "$(( $(date +%s) - start )) s on $parallel slots"
 echo "$killed killed, $survived survived"
 [ $survived -eq 0 ] && [ $other -eq 0 ]
