@@ -8,7 +8,7 @@ YOSYS      ?= yosys
 
 export BUILD JOBS
 
-.PHONY: all lint test elab model synth mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test elab coverage model synth mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -29,6 +29,10 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # Unit and top-level tests
 test:
 	scripts/run_tests.sh
+
+# Coverage: every suite of make test with line, branch and cover-point counters, then the report
+coverage:
+	scripts/coverage.sh
 
 model:
 	$(MAKE) -C model model

@@ -35,6 +35,9 @@ count:
 
 Every run starts from random flop and RAM contents (Verilator
 ``--x-initial unique`` and ``+verilator+rand+reset+2``) with assertions on.
+The suites run side by side, and the two top-level lists are split into
+shards of one line in every ``nproc / 2`` that run at once from the same
+binary.
 
 Register header check
 ---------------------
@@ -85,6 +88,62 @@ failed the check, while the unchanged files pass:
      - ``regs_map``
    * - the instrument enable bit moved in ``rft_csr``
      - ``regs_map``
+
+Coverage
+--------
+
+``make coverage`` runs every suite of ``make test`` with the same lists and
+checks, on Verilator builds with ``--coverage-line`` and ``--coverage-user``,
+so its verdict on the tests is that of ``make test``. Each top-level run and
+each unit testbench writes its own data file, and
+``scripts/coverage_report.py`` merges them per build. The calendar build takes
+``dv/tb``, the book testbench, the calendar array testbench and the calendar
+register check, and the ratio build takes ``dv/tb_ratio``, the ratio array
+testbench and the ratio register check. Instances of one module are merged,
+so a point counts as hit when any instance hit it in any run.
+
+Only files of the build's file list under ``rtl/`` are counted, because
+``dv/coverage.vlt`` turns line counting off for ``dv/``. A line point is a
+statement block, and a branch point is one arm of an ``if`` or ``case``. The
+target is 90% of line points and 90% of branch points in each build, and the
+report also gives the figures per unit (the folders of ``rtl/``) and writes
+every point not hit to ``build/coverage/uncovered-<build>.txt``. A point can
+be left out only by a line in ``dv/tests/cases/coverage_exclusions`` with its
+reason, and a line there that matches nothing fails the report.
+
+The cover points of the test plan are covergroups in
+``dv/tb/rft_tb_cover.svh``, sampled at the ports and at the counter increments
+that every unit sends to ``rft_csr``. The report reads their bins from the
+data files, since ``get_coverage()`` returns 0 in Verilator, and prints each
+bin not hit as a ``HOLE`` line. A hole does not fail ``make coverage``.
+
+.. list-table:: Cover points
+   :header-rows: 1
+
+   * - covergroup
+     - bins
+   * - ``cover_frames``
+     - a good frame, a bad frame, a header drop and a malformed frame on each
+       of lines A, B and the snapshot line
+   * - ``cover_events``
+     - every counted event of the classifier, book, recovery, array and
+       decision units: applied, shadow, duplicate, ahead, gap, expiry, queue
+       overflow per line, ECC corrected and uncorrected, integrity failure,
+       rollback, journal full, each snapshot outcome, snapshot with no room,
+       pool discard, window drop, job, one and several jobs coalesced in a
+       cycle, one and two decisions in a cycle, a dropped decision, retract
+       and notification
+   * - ``cover_output``
+     - each beat type on ``m_axis_dec``, crossed with whether it waited with
+       ``tready`` low
+   * - ``cover_direction_group``
+     - decisions to buy and to sell
+   * - ``cover_ladder``
+     - each of the eight ladder kinds read, crossed with the valid flag of the
+       response
+   * - ``cover_registers``
+     - writes and reads in every register region (block, sequence view,
+       counters, stale map, instruments, spreads, thresholds)
 
 Formal proofs
 -------------

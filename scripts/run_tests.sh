@@ -5,7 +5,62 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 build=${BUILD:-$root/build}
 known=$root/dv/tests/cases/known_failures.txt
 suites=(dv/model dv/unit/regs dv/unit/book dv/unit/syst dv/tb dv/tb_ratio)
+cores=$(nproc)
 mkdir -p "$build/logs"
+
+# Suites run side by side. Each build gets a share of the cores, and the top-level test lists
+# are split into shards that run at once from one binary.
+jobs=$(( cores / 3 > 1 ? cores / 3 : 1 ))
+shards=$(( cores / 2 > 1 ? cores / 2 : 1 ))
+
+# With COVERAGE=1 every RTL build carries line, branch and cover-point counters, and the
+# testbench files are left out of the line counts by dv/coverage.vlt
+make_args=(JOBS="$jobs")
+if [ "${COVERAGE:-0}" = 1 ]; then
+  make_args+=(VERILATOR="verilator --coverage-line --coverage-user $root/dv/coverage.vlt")
+fi
+
+run_suite() {
+  local suite=$1 dir=$2 log=$3
+  case $suite in
+    dv/tb | dv/tb_ratio)
+      local filelist=rtl/rft_calendar.f list=$root/dv/tests/cases/calendar.list
+      if [ "$suite" = dv/tb_ratio ]; then
+        filelist=rtl/rft_ratio.f
+        list=$root/dv/tests/cases/ratio.list
+      fi
+      local tb=(make -C "$root/dv/tb" BUILD="$dir" FILELIST="$filelist" "${make_args[@]}")
+      "${tb[@]}" build >"$log" 2>&1 || return
+      grep -vE '^\s*(#|$)' "$list" | split -n "r/$shards" - "$dir/shard-"
+      for shard in "$dir"/shard-*; do
+        "${tb[@]}" -s run LIST="$shard" >"$shard.log" 2>&1 &
+      done
+      wait
+      cat "$dir"/shard-*.log >>"$log"
+
+      # One closing line for the suite, and none if a shard did not close
+      if [ "$(grep -cE '^[0-9]+ passed, [0-9]+ failed' "$log")" -eq "$(ls "$dir"/shard-*.log | wc -l)" ]; then
+        sed -i -E '/^[0-9]+ passed, [0-9]+ failed/d' "$log"
+        echo "$(grep -c '^PASS ' "$log") passed, $(grep -c '^FAIL ' "$log") failed" >>"$log"
+      else
+        sed -i -E 's/^([0-9]+ passed, [0-9]+ failed)/shard: \1/' "$log"
+      fi
+      ;;
+    *) make -C "$root/$suite" run BUILD="$dir" "${make_args[@]}" >"$log" 2>&1 ;;
+  esac
+}
+
+start=$(date +%s)
+for suite in "${suites[@]}"; do
+  name=$(echo "$suite" | tr '/' '_')
+  rm -rf "$build/$name"/shard-*
+  mkdir -p "$build/$name"
+  ( begin=$(date +%s)
+    run_suite "$suite" "$build/$name" "$build/logs/$name.log"
+    echo $? >"$build/logs/$name.status"
+    echo $(( $(date +%s) - begin )) >"$build/logs/$name.time" ) &
+done
+wait
 
 passed=0
 failed=0
@@ -15,11 +70,11 @@ broken=0
 for suite in "${suites[@]}"; do
   name=$(echo "$suite" | tr '/' '_')
   log=$build/logs/$name.log
-  echo "== $suite"
-  make -C "$root/$suite" run BUILD="$build/$name" >"$log" 2>&1
-  status=$?
-  if ! grep -Eq '^[0-9]+ passed, [0-9]+ failed' "$log"; then
-    echo "SUITE BROKEN $suite (exit $status, no summary line); see $log"
+  echo "== $suite ($(cat "$build/logs/$name.time") s)"
+  status=$(cat "$build/logs/$name.status")
+  if ! grep -Eq '^[0-9]+ passed, [0-9]+ failed' "$log" ||
+    { [ "$status" -ne 0 ] && ! grep -q '^FAIL ' "$log"; }; then
+    echo "SUITE BROKEN $suite (exit $status, no summary line or no failing test); see $log"
     tail -n 20 "$log"
     broken=$((broken + 1))
     continue
@@ -41,6 +96,7 @@ for suite in "${suites[@]}"; do
   done < <(grep -E '^(PASS|FAIL) ' "$log")
 done
 
+echo "$(( $(date +%s) - start )) s on $cores cores"
 echo "known failures: $known_failed, broken suites: $broken"
 echo "$passed passed, $((failed + broken)) failed"
 [ $failed -eq 0 ] && [ $broken -eq 0 ]

@@ -4,6 +4,7 @@ BUILD ?= $(ROOT)/build/tb
 LIST ?= $(ROOT)/dv/tests/cases/calendar.list
 MODEL ?= $(ROOT)/dv/model/rft_model_pkg.sv
 JOBS ?= 2
+VERILATOR ?= verilator
 
 # RTL of the build from its file list, defines included
 FILELIST ?= rtl/rft_calendar.f
@@ -21,9 +22,10 @@ VERILATOR_FLAGS := -MAKEFLAGS OPT_FAST=-O1 --binary --timing --assert -Wno-fatal
 
 build: $(SIM)
 
-$(SIM): $(RTL_FILES) $(MODEL) $(TB_FILES) $(ROOT)/dv/tb/rft_tb_tests.svh $(ROOT)/dv/tb/rft_tb_ratio_tests.svh
+$(SIM): $(RTL_FILES) $(MODEL) $(TB_FILES) $(ROOT)/dv/tb/rft_tb_tests.svh $(ROOT)/dv/tb/rft_tb_ratio_tests.svh \
+  $(ROOT)/dv/tb/rft_tb_cover.svh
 	mkdir -p $(BUILD)
-	verilator $(VERILATOR_FLAGS) $(RTL_DEFINES) $(RTL_FILES) $(MODEL) $(TB_FILES) > $(BUILD)/build.log 2>&1 \
+	$(VERILATOR) $(VERILATOR_FLAGS) $(RTL_DEFINES) $(RTL_FILES) $(MODEL) $(TB_FILES) > $(BUILD)/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/build.log; exit 1; }
 
 # Each line: test name, seed, extra plusargs
@@ -33,7 +35,7 @@ run: $(SIM)
 	  case "$$name" in ''|\#*) continue ;; esac; \
 	  log=$(BUILD)/$$name-$$seed.log; \
 	  $(SIM) +TEST=$$name +SEED=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
-	    $$extra > $$log 2>&1 < /dev/null; status=$$?; \
+	    +verilator+coverage+file+$(BUILD)/$$name-$$seed.dat $$extra > $$log 2>&1 < /dev/null; status=$$?; \
 	  if [ $$status -eq 0 ] && grep -q "^PASS $$name seed=$$seed" $$log \
 	     && ! grep -q "%Error" $$log; then \
 	    echo "PASS $$name seed=$$seed"; pass=$$((pass + 1)); \

@@ -1360,6 +1360,7 @@ module rft_tb_top;
 
   `include "rft_tb_tests.svh"
   `include "rft_tb_ratio_tests.svh"
+  `include "rft_tb_cover.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "startup";

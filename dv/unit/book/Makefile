@@ -24,7 +24,7 @@ RTL := $(RTL_ROOT)/rft_pkg.sv \
 .PHONY: run build clean
 
 run: build
-	$(BUILD)/Vtb_book
+	$(BUILD)/Vtb_book +verilator+coverage+file+$(BUILD)/coverage.dat
 
 build: $(BUILD)/Vtb_book
 

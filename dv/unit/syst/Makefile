@@ -20,7 +20,8 @@ run: $(BUILD)/calendar/Vtb_syst $(BUILD)/ratio/Vtb_syst
 	@passed=0; failed=0; \
 	for build in calendar ratio; do \
 	  log=$(BUILD)/$$build/run.log; \
-	  $(BUILD)/$$build/Vtb_syst +verilator+rand+reset+2 +verilator+seed+7 > $$log 2>&1; \
+	  $(BUILD)/$$build/Vtb_syst +verilator+rand+reset+2 +verilator+seed+7 \
+	    +verilator+coverage+file+$(BUILD)/$$build/coverage.dat > $$log 2>&1; \
 	  grep -E '^(PASS|FAIL|  )' $$log; \
 	  if ! grep -Eq '^[0-9]+ passed, [0-9]+ failed' $$log; then \
 	    grep -E '%Error|%Fatal' $$log | head -n 3; \
