@@ -272,8 +272,9 @@ replaces it, builds only the suite of the row's test and runs that test.
 Top-level tests run the testbench binary with ``+TEST`` and ``+SEED``. The
 unit suites run every test in one simulation, so the row's test is read from
 the log, and an assertion that stops the simulation before that test reports
-also counts against it. Rows and the unchanged builds share ``nproc`` slots
-(``MUTANT_JOBS`` overrides it), each building with one job.
+also counts against it. Rows and the unchanged builds share one slot per core, each building with one
+job, but no more slots than one per 3 GB of memory, because a top-level build
+peaks near 2.5 GB (``MUTANT_JOBS`` overrides the count).
 
 The line numbers are those of the commit named in the table. When a line no
 longer holds its old text, the script follows it through a diff against that

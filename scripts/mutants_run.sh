@@ -5,7 +5,10 @@ set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 table=$root/dv/tests/cases/mutants.tsv
 work=${BUILD:-$root/build}/mutants
-parallel=${MUTANT_JOBS:-$(nproc)}
+# One slot per core, but no more than one per 3 GB, since a top-level build peaks near 2.5 GB
+memory=$(awk '/^MemTotal/ {print int($2 / 3000000)}' /proc/meminfo)
+parallel=${MUTANT_JOBS:-$(( $(nproc) < memory ? $(nproc) : memory ))}
+[ "$parallel" -ge 1 ] || parallel=1
 build_timeout=${MUTANT_BUILD_TIMEOUT:-2400}
 run_timeout=${MUTANT_RUN_TIMEOUT:-1800}
 mkdir -p "$work"
