@@ -90,6 +90,20 @@ In the ratio build the quantity normalisation adds two cycles between the
 operand arrival and the first cell, so ``head`` comes at issue + 9 (cycle 14),
 the first decision beat at cycle 16 and ``tail`` at issue + 28.
 
+``rft_arb`` reaches cycle 4 because a line head is compared with its channel
+while it is loaded, not when it is picked. In the cycle in which a message
+enters its line's head register (cycle 2 when the line is empty), its
+sequence is compared with E, E + 1 and C of its channel and with the sequence
+being retired in that cycle, and the flags are registered with the head. In
+cycle 3 the classifier picks among flags only. An apply on the channel in
+cycle 2 moves E to E + 1, and a retirement moves C, so the flags for both
+cases are already there. Any other change of the channel in cycle 2 (the
+first good frame, a snapshot start, a rewind or an expiry) holds both lines
+for one cycle while the flags are taken again, so the older head still goes
+first. Redo and drain entries are compared in the cycle in which they are
+picked. The order of the two heads is also decided a cycle early, for
+whichever pair of heads comes next.
+
 Jobs start again in the cycle after ``rollback_active`` falls. A job takes
 the validity of its instruments from the stale map as it stood at the start
 of its issue cycle and again when its mirror rows arrive, so a stale mark set

@@ -1,9 +1,11 @@
 // Line arbitration and per-channel sequencing. Messages from lines A and B
 // wait in one queue per line, stamped with their arrival cycle, and the older
-// head goes first (A on a tie) after the redo and drain streams. The selected
-// message is classified against its channel's E and C in the cycle after it
-// arrived, so with nothing older waiting it leaves on cls two cycles after it
-// was on the line. E, C, F, R and the gap timers live in rft_arb_channels.
+// head goes first (A on a tie) after the redo and drain streams. Each head is
+// compared with its channel's E and C while it is loaded, one cycle before it
+// can be classified, and the classifier corrects those compares for the one
+// update that may have come in between. With nothing older waiting a message
+// leaves on cls two cycles after it was on the line. E, C, F, R and the gap
+// timers live in rft_arb_channels.
 module rft_arb
   import rft_pkg::*;
 #(
@@ -96,31 +98,131 @@ module rft_arb
     else now <= now + 1'b1;
   end
 
+  // Head compares
+  // Flags of a message against its channel's E, C and started bit, and against
+  // E + 1 and the retirement of this cycle, so that they still hold a cycle
+  // later after one apply or one retirement on the channel.
+  typedef struct packed {
+    logic started;
+    logic at_expected;
+    logic at_next;
+    logic below_expected;
+    logic below_next;
+    logic below_commit;
+    logic below_retired;
+  } head_flags_t;
+
+  function automatic head_flags_t compare_head(
+      input seq_t s, input logic [RFT_CHANNEL_W-1:0] channel,
+      input seq_t [CHANNELS-1:0] expected_now, input seq_t [CHANNELS-1:0] commit_now,
+      input logic [CHANNELS-1:0] started_now, input seq_t retired);
+    head_flags_t flags;
+    seq_t        e;
+    seq_t        c;
+    seq_t        to_expected;
+    seq_t        to_commit;
+    seq_t        to_retired;
+    e = '0;
+    c = '0;
+    flags = '0;
+    for (int unsigned ch = 0; ch < CHANNELS; ch++) begin
+      if (channel == RFT_CHANNEL_W'(ch)) begin
+        e = expected_now[ch];
+        c = commit_now[ch];
+        flags.started = started_now[ch];
+      end
+    end
+
+    // Serial differences, s is before x when s - x has its top bit set and is not half the range
+    to_expected = s - e;
+    to_commit = s - c;
+    to_retired = s - retired;
+    flags.at_expected = to_expected == '0;
+    flags.at_next = to_expected == seq_t'(1);
+    flags.below_expected = to_expected[SEQ_W-1] && (to_expected[SEQ_W-2:0] != '0);
+    flags.below_next = (to_expected == '0) ||
+        (to_expected[SEQ_W-1] && (to_expected[SEQ_W-2:1] != '0));
+    flags.below_commit = to_commit[SEQ_W-1] && (to_commit[SEQ_W-2:0] != '0);
+    flags.below_retired = (to_retired == '0) ||
+        (to_retired[SEQ_W-1] && (to_retired[SEQ_W-2:1] != '0));
+    return flags;
+  endfunction
+
   // Line queues
   // Each line has a head register in front of its queue. A message that finds
   // the line empty goes straight into the head, and it is classified from
   // there in the next cycle, so the classifier never starts from a RAM read.
-  logic         [1:0] line_valid;
-  rft_rx_msg_t  [1:0] line_msg;
-  logic         [1:0] head_valid;
-  queue_entry_t [1:0] head;
-  logic         [1:0] head_dead;
-  logic         [1:0] head_used;
-  logic         [1:0] head_free;
-  logic         [1:0] bypass;
-  logic         [1:0] refill;
-  logic         [1:0] queue_push;
-  logic         [1:0] queue_full;
-  logic         [1:0] queue_idle;
-  logic         [1:0] queue_out_valid;
-  logic         [1:0] overflow;
-  queue_entry_t [1:0] queue_out;
+  logic         [         1:0]               line_valid;
+  rft_rx_msg_t  [         1:0]               line_msg;
+  logic         [         1:0]               head_valid;
+  queue_entry_t [         1:0]               head;
+  head_flags_t  [         1:0]               head_flags;
+  logic         [         1:0][CHANNELS-1:0] head_channel;
+  logic         [         1:0]               head_dead_mark;
+  logic         [         1:0]               head_dead;
+  logic         [         1:0]               head_used;
+  logic         [         1:0]               head_free;
+  logic         [         1:0]               arrival_valid;
+  queue_entry_t [         1:0]               arrival;
+  logic         [         1:0]               bypass;
+  logic         [         1:0]               refill;
+  logic         [         1:0]               queue_push;
+  logic         [         1:0]               queue_full;
+  logic         [         1:0]               queue_idle;
+  logic         [         1:0]               queue_out_valid;
+  logic         [         1:0]               overflow;
+  queue_entry_t [         1:0]               queue_out;
+
+  // Channel state
+  seq_t         [CHANNELS-1:0]               expected;
+  seq_t         [CHANNELS-1:0]               commit;
+  logic         [CHANNELS-1:0]               started;
+  logic         [CHANNELS-1:0]               expected_stepped;
+  logic         [CHANNELS-1:0]               commit_retired;
+  logic         [CHANNELS-1:0]               disturbed;
 
   assign line_valid = {b_msg_valid, a_msg_valid};
   assign line_msg   = {b_msg, a_msg};
 
+  // Dead frames
+  // A bad end marks its tag dead and queued messages with that tag are popped
+  // unclassified. The mark is cleared when the tag comes back 255 frames later,
+  // by which time no message of the old frame can still be queued.
+  logic           [1:0][TAGS-1:0] dead;
+  logic           [1:0][TAGS-1:0] dead_next;
+  logic           [1:0]           end_valid;
+  rft_frame_end_t [1:0]           frame_end;
+
+  assign end_valid = {b_end_valid, a_end_valid};
+  assign frame_end = {b_end, a_end};
+
+  always_comb begin
+    dead_next = dead;
+    for (int unsigned line = 0; line < 2; line++) begin
+      if (line_valid[line]) dead_next[line][line_msg[line].tag[TAG_W-1:0]] = 1'b0;
+      if (end_valid[line] && !frame_end[line].good) begin
+        dead_next[line][frame_end[line].tag[TAG_W-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dead <= '0;
+    else dead <= dead_next;
+  end
+
   for (genvar line = 0; line < 2; line++) begin : g_line
+    head_flags_t arrival_flags;
+    head_flags_t held_flags;
+
+    // A message from the line goes to the head only when its queue is empty,
+    // so the next head does not depend on whether this one is taken
     assign head_free[line] = !head_valid[line] || head_used[line];
+    assign arrival_valid[line] = queue_out_valid[line] || (line_valid[line] && queue_idle[line]);
+    assign arrival[line] = queue_out_valid[line] ? queue_out[line] : '{
+            msg: line_msg[line],
+            stamp: now
+        };
     assign bypass[line] = line_valid[line] && head_free[line] && queue_idle[line];
     assign refill[line] = head_free[line] && queue_out_valid[line];
     assign queue_push[line] = line_valid[line] && !bypass[line] && !queue_full[line];
@@ -141,42 +243,41 @@ module rft_arb
         .out_data(queue_out[line])
     );
 
+    assign arrival_flags = compare_head(
+        arrival[line].msg.msg.seq[SEQ_W-1:0],
+        arrival[line].msg.channel,
+        expected,
+        commit,
+        started,
+        retire.seq[SEQ_W-1:0]
+    );
+    assign held_flags = compare_head(
+        head[line].msg.msg.seq[SEQ_W-1:0],
+        head[line].msg.channel,
+        expected,
+        commit,
+        started,
+        retire.seq[SEQ_W-1:0]
+    );
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         head_valid[line] <= 1'b0;
         head[line] <= '0;
-      end else if (refill[line]) begin
-        head_valid[line] <= 1'b1;
-        head[line] <= queue_out[line];
-      end else if (bypass[line]) begin
-        head_valid[line] <= 1'b1;
-        head[line] <= '{msg: line_msg[line], stamp: now};
-      end else if (head_used[line]) begin
-        head_valid[line] <= 1'b0;
-      end
-    end
-  end
-
-  // Dead frames
-  // A bad end marks its tag dead and queued messages with that tag are popped
-  // unclassified. The mark is cleared when the tag comes back 255 frames later,
-  // by which time no message of the old frame can still be queued.
-  logic           [1:0][TAGS-1:0] dead;
-  logic           [1:0]           end_valid;
-  rft_frame_end_t [1:0]           frame_end;
-
-  assign end_valid = {b_end_valid, a_end_valid};
-  assign frame_end = {b_end, a_end};
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dead <= '0;
-    end else begin
-      for (int unsigned line = 0; line < 2; line++) begin
-        if (line_valid[line]) dead[line][line_msg[line].tag[TAG_W-1:0]] <= 1'b0;
-        if (end_valid[line] && !frame_end[line].good) begin
-          dead[line][frame_end[line].tag[TAG_W-1:0]] <= 1'b1;
+        head_flags[line] <= '0;
+        head_channel[line] <= '0;
+        head_dead_mark[line] <= 1'b0;
+      end else if (head_free[line]) begin
+        head_valid[line] <= arrival_valid[line];
+        head[line] <= arrival[line];
+        for (int unsigned ch = 0; ch < CHANNELS; ch++) begin
+          head_channel[line][ch] <= arrival[line].msg.channel == RFT_CHANNEL_W'(ch);
         end
+        head_flags[line] <= arrival_flags;
+        head_dead_mark[line] <= dead_next[line][arrival[line].msg.tag[TAG_W-1:0]];
+      end else begin
+        head_flags[line] <= held_flags;
+        head_dead_mark[line] <= dead_next[line][head[line].msg.tag[TAG_W-1:0]];
       end
     end
   end
@@ -184,22 +285,40 @@ module rft_arb
   // The verdict is also compared with the heads in its own cycle, so the
   // message just ahead of the bad frame's last one is not classified either.
   for (genvar line = 0; line < 2; line++) begin : g_dead
-    assign head_dead[line] = head_valid[line] && (dead[line][head[line].msg.tag[TAG_W-1:0]] ||
+    assign head_dead[line] = head_valid[line] && (head_dead_mark[line] ||
         (end_valid[line] && !frame_end[line].good &&
          frame_end[line].tag[TAG_W-1:0] == head[line].msg.tag[TAG_W-1:0]));
   end
 
-  // Channel state
-  seq_t     [CHANNELS-1:0] expected;
-  seq_t     [CHANNELS-1:0] commit;
-  logic     [CHANNELS-1:0] started;
+  // Head order, decided a cycle ahead for whichever pair of heads comes next
+  logic [1:0][1:0] stamp_order;
+  logic            a_older;
+  logic            a_older_next;
+
+  always_comb begin
+    for (int unsigned a_new = 0; a_new < 2; a_new++) begin
+      for (int unsigned b_new = 0; b_new < 2; b_new++) begin
+        stamp_order[a_new][b_new] = stamp_le(
+          a_new != 0 ? arrival[0].stamp : head[0].stamp,
+          b_new != 0 ? arrival[1].stamp : head[1].stamp
+        );
+      end
+    end
+    a_older_next = stamp_order[head_free[0]][head_free[1]];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) a_older <= 1'b0;
+    else a_older <= a_older_next;
+  end
 
   // Sources, each classified in parallel against its own channel
-  rft_cls_t [ SOURCES-1:0] source;
-  logic     [ SOURCES-1:0] source_apply;
-  logic     [ SOURCES-1:0] source_shadow;
-  logic     [ SOURCES-1:0] source_drop;
-  logic     [ SOURCES-1:0] source_ahead;
+  rft_cls_t [SOURCES-1:0] source;
+  logic     [SOURCES-1:0] source_apply;
+  logic     [SOURCES-1:0] source_shadow;
+  logic     [SOURCES-1:0] source_drop;
+  logic     [SOURCES-1:0] source_ahead;
+  logic     [        1:0] head_disturbed;
 
   always_comb begin
     source = '0;
@@ -215,8 +334,9 @@ module rft_arb
     end
   end
 
+  // Redo and drain arrive in the cycle they are classified
   always_comb begin
-    for (int unsigned k = 0; k < SOURCES; k++) begin
+    for (int unsigned k = SOURCE_REDO; k <= SOURCE_DRAIN; k++) begin
       seq_t s;
       seq_t e;
       seq_t c;
@@ -238,10 +358,38 @@ module rft_arb
       source_shadow[k] = st && !source_apply[k] && !seq_lt(s, c) && seq_lt(s, e);
       source_ahead[k]  = !st || (!source_apply[k] && !seq_lt(s, e));
     end
+
+    // Line heads use their flags, moved on by one apply or one retirement of
+    // the cycle before. Any other change to the channel holds both lines for a
+    // cycle while the flags are taken again, so that the older head still goes first.
+    for (int unsigned line = 0; line < 2; line++) begin
+      logic stepped;
+      logic retired;
+      logic at_expected;
+      logic below_expected;
+      logic below_commit;
+      head_flags_t flags;
+      flags = head_flags[line];
+      stepped = 1'b0;
+      retired = 1'b0;
+      head_disturbed[line] = 1'b0;
+      stepped = (head_channel[line] & expected_stepped) != '0;
+      retired = (head_channel[line] & commit_retired) != '0;
+      head_disturbed[line] = (head_channel[line] & disturbed) != '0;
+      at_expected = stepped ? flags.at_next : flags.at_expected;
+      below_expected = stepped ? flags.below_next : flags.below_expected;
+      below_commit = retired ? flags.below_retired : flags.below_commit;
+      source_apply[SOURCE_A+line] = flags.started && at_expected;
+      source_drop[SOURCE_A+line] = flags.started && !at_expected && below_commit;
+      source_shadow[SOURCE_A+line] = flags.started && !at_expected && !below_commit &&
+          below_expected;
+      source_ahead[SOURCE_A+line] = !flags.started || (!at_expected && !below_expected);
+    end
   end
 
   // Selection: redo, then drain, then the older line head with A on a tie
   logic     [        1:0] head_live;
+  logic                   line_stall;
   logic                   a_first;
   logic     [SOURCES-1:0] pick;
   rft_cls_t               candidate;
@@ -250,7 +398,8 @@ module rft_arb
   logic                   blocked;
 
   assign head_live = head_valid & ~head_dead & ~line_hold;
-  assign a_first = head_live[0] && (!head_live[1] || stamp_le(head[0].stamp, head[1].stamp));
+  assign line_stall = (head_live & head_disturbed) != '0;
+  assign a_first = head_live[0] && (!head_live[1] || a_older);
   assign load = !cls_valid || cls_ready;
 
   always_comb begin
@@ -258,8 +407,10 @@ module rft_arb
     if (redo_valid) pick[SOURCE_REDO] = 1'b1;
     else if (!rollback_active) begin
       if (drain_valid) pick[SOURCE_DRAIN] = 1'b1;
-      else if (a_first) pick[SOURCE_A] = 1'b1;
-      else if (head_live[1]) pick[SOURCE_B] = 1'b1;
+      else if (!line_stall) begin
+        if (a_first) pick[SOURCE_A] = 1'b1;
+        else if (head_live[1]) pick[SOURCE_B] = 1'b1;
+      end
     end
   end
 
@@ -308,8 +459,9 @@ module rft_arb
     end
   end
 
+  // Loaded whenever the slot is free, so that take does not fan out to the payload
   always_ff @(posedge clk) begin
-    if (take) begin
+    if (load) begin
       cls     <= candidate;
       cls.cls <= is_apply ? RFT_CLS_APPLY : RFT_CLS_SHADOW;
     end
@@ -348,6 +500,9 @@ module rft_arb
       .expected(expected),
       .commit(commit),
       .started(started),
+      .expected_stepped(expected_stepped),
+      .commit_retired(commit_retired),
+      .disturbed(disturbed),
       .expiry_now(expiry_now),
       .gap_start(gap_start),
       .expiry_valid(expiry_valid),
@@ -391,6 +546,46 @@ module rft_arb
     @(posedge clk) disable iff (!rst_n) redo_valid |-> !drain_ready &&
         (!head_used[0] || head_dead[0]) && (!head_used[1] || head_dead[1]);
   endproperty
+  // The flags of a head that may be picked give the class of a direct compare
+  logic [1:0][3:0] head_direct;
+
+  always_comb begin
+    for (int unsigned line = 0; line < 2; line++) begin
+      seq_t s;
+      seq_t e;
+      seq_t c;
+      logic st;
+      logic at;
+      s  = head[line].msg.msg.seq[SEQ_W-1:0];
+      e  = '0;
+      c  = '0;
+      st = 1'b0;
+      for (int unsigned ch = 0; ch < CHANNELS; ch++) begin
+        if (head[line].msg.channel == RFT_CHANNEL_W'(ch)) begin
+          e  = expected[ch];
+          c  = commit[ch];
+          st = started[ch];
+        end
+      end
+      at = st && s == e;
+      head_direct[line] = {
+        at,
+        st && !at && !seq_lt(s, c) && seq_lt(s, e),
+        st && !at && seq_lt(s, c),
+        !st || (!at && !seq_lt(s, e))
+      };
+    end
+  end
+
+  for (genvar line = 0; line < 2; line++) begin : g_flag_checks
+    property flags_match;
+      @(posedge clk) disable iff (!rst_n) head_live[line] && !head_disturbed[line] |->
+          head_direct[line] == {source_apply[SOURCE_A+line], source_shadow[SOURCE_A+line],
+                                source_drop[SOURCE_A+line], source_ahead[SOURCE_A+line]};
+    endproperty
+    assert property (flags_match);
+  end
+
   assert property (cls_held);
   assert property (one_class);
   assert property (cls_kind);

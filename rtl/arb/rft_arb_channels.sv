@@ -41,6 +41,9 @@ module rft_arb_channels
     output logic [CHANNELS-1:0][SEQ_W-1:0] expected,
     output logic [CHANNELS-1:0][SEQ_W-1:0] commit,
     output logic [CHANNELS-1:0]            started,
+    output logic [CHANNELS-1:0]            expected_stepped,
+    output logic [CHANNELS-1:0]            commit_retired,
+    output logic [CHANNELS-1:0]            disturbed,
 
     output logic                                      expiry_now,
     output logic                                      gap_start,
@@ -54,6 +57,16 @@ module rft_arb_channels
 
   function automatic logic seq_lt(input seq_t a, input seq_t b);
     return rft_seq_lt(RFT_SEQ_W'(a), RFT_SEQ_W'(b), SEQ_W);
+  endfunction
+
+  // Plus one as an explicit carry. Synthesis turns "select ? x + 1 : x" into
+  // x + select, which puts the whole carry chain behind a late select, so the
+  // increments below are formed from their register alone and then selected.
+  function automatic logic [31:0] plus_one(input logic [31:0] value);
+    logic [31:0] carry;
+    carry[0] = 1'b1;
+    for (int i = 1; i < 32; i++) carry[i] = carry[i-1] && value[i-1];
+    return value ^ carry;
   endfunction
 
   seq_t           [CHANNELS-1:0]                    floor;
@@ -114,46 +127,57 @@ module rft_arb_channels
     end
   end
 
-  logic [CHANNELS-1:0] good_seen_next;
-  seq_t [CHANNELS-1:0] good_max_next;
-  logic [CHANNELS-1:0] first_good;
-  seq_t [CHANNELS-1:0] first_seq;
+  logic [CHANNELS-1:0]      good_seen_next;
+  seq_t [CHANNELS-1:0]      good_max_next;
+  logic [CHANNELS-1:0]      first_good;
+  seq_t [CHANNELS-1:0]      first_seq;
 
   // A channel starts from the lowest sequence of its first frame that ends
   // good. Its messages were classified ahead, and the reorder window brings
-  // them back in order from that sequence.
+  // them back in order from that sequence. Both lines are compared at once.
+  logic [CHANNELS-1:0][1:0] good_end;
+  logic                     min_b_first;
+  logic                     max_b_higher;
+
+  assign min_b_first  = seq_lt(frame_min[1], frame_min[0]);
+  assign max_b_higher = seq_lt(frame_max[0], frame_max[1]);
+
   always_comb begin
     for (int unsigned c = 0; c < CHANNELS; c++) begin
-      first_good[c] = 1'b0;
-      first_seq[c]  = '0;
       for (int unsigned line = 0; line < 2; line++) begin
-        if (line_end_valid[line] && line_end[line].good && frame_open[line] &&
-            line_end[line].tag == frame_tag[line] && frame_channel[line] == RFT_CHANNEL_W'(c) &&
-            (!first_good[c] || seq_lt(
-                frame_min[line], first_seq[c]
-            ))) begin
-          first_good[c] = !started[c];
-          first_seq[c]  = frame_min[line];
-        end
+        good_end[c][line] = line_end_valid[line] && line_end[line].good && frame_open[line] &&
+            line_end[line].tag == frame_tag[line] && frame_channel[line] == RFT_CHANNEL_W'(c);
       end
     end
   end
 
   always_comb begin
     for (int unsigned c = 0; c < CHANNELS; c++) begin
-      good_max_next[c]  = good_max[c];
-      good_seen_next[c] = good_seen[c];
+      first_good[c] = !started[c] && (good_end[c] != '0);
+      first_seq[c] = (good_end[c][1] && (!good_end[c][0] || min_b_first)) ? frame_min[1] :
+          frame_min[0];
+    end
+  end
+
+  // Line A's frame is folded in first, then line B's, as one step
+  always_comb begin
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      logic [1:0] above;
+      logic       a_raises;
       for (int unsigned line = 0; line < 2; line++) begin
-        if (line_end_valid[line] && line_end[line].good && frame_open[line] &&
-            line_end[line].tag == frame_tag[line] &&
-            frame_channel[line] == RFT_CHANNEL_W'(c) &&
-            (!good_seen_next[c] || seq_lt(
-                good_max_next[c], frame_max[line]
-            ))) begin
-          good_max_next[c]  = frame_max[line];
-          good_seen_next[c] = 1'b1;
-        end
+        above[line] = seq_lt(good_max[c], frame_max[line]);
       end
+      a_raises = good_end[c][0] && (!good_seen[c] || above[0]);
+      good_max_next[c] = good_max[c];
+      if (good_end[c][0] && good_end[c][1]) begin
+        if (a_raises) good_max_next[c] = max_b_higher ? frame_max[1] : frame_max[0];
+        else if (above[1]) good_max_next[c] = frame_max[1];
+      end else if (a_raises) begin
+        good_max_next[c] = frame_max[0];
+      end else if (good_end[c][1] && (!good_seen[c] || above[1])) begin
+        good_max_next[c] = frame_max[1];
+      end
+      good_seen_next[c] = good_seen[c] || (good_end[c] != '0);
     end
   end
 
@@ -177,6 +201,14 @@ module rft_arb_channels
   logic [CHANNELS-1:0]       expire;
   logic [CHANNELS-1:0]       expire_useful;
 
+  // The timeout register is taken a cycle late, so the compare starts from a flop
+  logic [        31:0]       timeout;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) timeout <= '1;
+    else timeout <= gap_timeout;
+  end
+
   // An expiry waits a cycle when any other update meets its channel, so the
   // expiry only ever works from registered state.
   always_comb begin
@@ -187,11 +219,32 @@ module rft_arb_channels
           (retire_valid && retire.channel == RFT_CHANNEL_W'(c)) ||
           (rewind_valid && rewind.channel == RFT_CHANNEL_W'(c)) ||
           (floor_raise_valid && floor_raise_channel == RFT_CHANNEL_W'(c));
-      timer_due[c] = gap_running[c] && (gap_timer[c] >= gap_timeout);
+      timer_due[c] = gap_running[c] && (gap_timer[c] >= timeout);
       expire_useful[c] = good_seen[c] && !seq_lt(good_max[c], expected[c]);
     end
     for (int unsigned c = 0; c < CHANNELS; c++) begin
       if (timer_due[c] && expire_useful[c] && !channel_busy[c] && expire == '0) expire[c] = 1'b1;
+    end
+  end
+
+  // Highest ahead sequence
+  // An ahead message is folded into ahead_max a cycle after it was taken, so
+  // the picked sequence never meets a compare in its own cycle. Until then
+  // the fold register stands for the new maximum.
+  logic                     fold_valid;
+  logic [RFT_CHANNEL_W-1:0] fold_channel;
+  seq_t                     fold_seq;
+  logic                     fold_replace;
+  logic [     CHANNELS-1:0] fold_raises;
+  logic [     CHANNELS-1:0] fold_set;
+  logic [     CHANNELS-1:0] expected_reaches;
+
+  always_comb begin
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      fold_raises[c] = fold_valid && fold_channel == RFT_CHANNEL_W'(c) &&
+          (fold_replace || seq_lt(ahead_max[c], fold_seq));
+      expected_reaches[c] = fold_raises[c] ? !seq_lt(expected[c], fold_seq) :
+          !seq_lt(expected[c], ahead_max[c]);
     end
   end
 
@@ -201,13 +254,15 @@ module rft_arb_channels
   seq_t [CHANNELS-1:0]       ahead_max_next;
   logic [CHANNELS-1:0][31:0] gap_timer_next;
 
+  // An apply carries s = E, so E stands for the picked sequence
   always_comb begin
     for (int unsigned c = 0; c < CHANNELS; c++) begin
       picked[c] = take && pick_channel == RFT_CHANNEL_W'(c);
       gap_running_next[c] = gap_running[c];
       ahead_pending_next[c] = ahead_pending[c];
-      ahead_max_next[c] = ahead_max[c];
+      ahead_max_next[c] = fold_raises[c] ? fold_seq : ahead_max[c];
       gap_timer_next[c] = gap_timer[c];
+      fold_set[c] = 1'b0;
       if (expire[c]) begin
         gap_running_next[c] = 1'b0;
         ahead_pending_next[c] = 1'b0;
@@ -216,17 +271,17 @@ module rft_arb_channels
         gap_timer_next[c] = '0;
       end else if (picked[c] && is_ahead && started[c]) begin
         ahead_pending_next[c] = 1'b1;
-        if (!ahead_pending[c] || seq_lt(ahead_max[c], pick_seq)) ahead_max_next[c] = pick_seq;
+        fold_set[c] = 1'b1;
         gap_running_next[c] = 1'b1;
-        gap_timer_next[c]   = gap_running[c] ? gap_timer[c] + 1'b1 : '0;
+        gap_timer_next[c] = gap_running[c] ? plus_one(gap_timer[c]) : '0;
       end else if (picked[c] && is_apply) begin
         gap_timer_next[c] = '0;
-        if (!ahead_pending[c] || !seq_lt(pick_seq, ahead_max[c])) begin
+        if (!ahead_pending[c] || expected_reaches[c]) begin
           ahead_pending_next[c] = 1'b0;
           gap_running_next[c]   = 1'b0;
         end
       end else if (gap_running[c] && !timer_due[c]) begin
-        gap_timer_next[c] = gap_timer[c] + 1'b1;
+        gap_timer_next[c] = plus_one(gap_timer[c]);
       end
     end
   end
@@ -237,11 +292,22 @@ module rft_arb_channels
       ahead_pending <= '0;
       ahead_max <= '0;
       gap_timer <= '0;
+      fold_valid <= 1'b0;
+      fold_channel <= '0;
+      fold_seq <= '0;
+      fold_replace <= 1'b0;
     end else begin
       gap_running <= gap_running_next;
       ahead_pending <= ahead_pending_next;
       ahead_max <= ahead_max_next;
       gap_timer <= gap_timer_next;
+      fold_valid <= fold_set != '0;
+      fold_channel <= pick_channel;
+      fold_seq <= pick_seq;
+      fold_replace <= 1'b1;
+      for (int unsigned c = 0; c < CHANNELS; c++) begin
+        if (pick_channel == RFT_CHANNEL_W'(c)) fold_replace <= !ahead_pending[c];
+      end
     end
   end
 
@@ -251,6 +317,18 @@ module rft_arb_channels
       if (take && is_ahead && pick_channel == RFT_CHANNEL_W'(c) && started[c] && !gap_running[c]) begin
         gap_start = 1'b1;
       end
+    end
+  end
+
+  // Retirement, C < retire.seq + 1 taken from one difference
+  logic [CHANNELS-1:0] retire_moves;
+
+  always_comb begin
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      seq_t ahead_of_commit;
+      ahead_of_commit = retire.seq[SEQ_W-1:0] - commit[c];
+      retire_moves[c] = retire_valid && retire.channel == RFT_CHANNEL_W'(c) &&
+          !ahead_of_commit[SEQ_W-1] && (ahead_of_commit != {1'b0, {(SEQ_W - 1) {1'b1}}});
     end
   end
 
@@ -281,7 +359,8 @@ module rft_arb_channels
             (floor_raise_valid && floor_raise_channel == RFT_CHANNEL_W'(c)) || expire[c];
 
       // Apply, or the first frame that ended good
-      if (take && pick_channel == RFT_CHANNEL_W'(c) && is_apply) e_next = pick_seq + 1'b1;
+      if (take && pick_channel == RFT_CHANNEL_W'(c) && is_apply)
+        e_next = seq_t'(plus_one(32'(expected[c])));
       if (first_good[c]) begin
         s_next = 1'b1;
         c_next = first_seq[c];
@@ -300,11 +379,7 @@ module rft_arb_channels
       end
 
       // Retirement moves C forward only
-      if (retire_valid && retire.channel == RFT_CHANNEL_W'(c) && seq_lt(
-              commit[c], retire.seq[SEQ_W-1:0] + 1'b1
-          )) begin
-        c_next = retire.seq[SEQ_W-1:0] + 1'b1;
-      end
+      if (retire_moves[c]) c_next = retire.seq[SEQ_W-1:0] + 1'b1;
 
       // Rollback, never below R + 1
       if (rewind_valid && rewind.channel == RFT_CHANNEL_W'(c)) begin
@@ -361,6 +436,24 @@ module rft_arb_channels
       floor <= floor_next;
       rewind_floor <= rewind_floor_next;
       started <= started_next;
+    end
+  end
+
+  // What the line heads must know of this cycle's updates: E moved on by an
+  // apply, C moved by a retirement, or any other change of E, C or started
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_stepped <= '0;
+      commit_retired <= '0;
+      disturbed <= '0;
+    end else begin
+      for (int unsigned c = 0; c < CHANNELS; c++) begin
+        expected_stepped[c] <= picked[c] && is_apply;
+        commit_retired[c] <= retire_moves[c];
+        disturbed[c] <= first_good[c] || expire[c] ||
+            (start_valid && start.channel == RFT_CHANNEL_W'(c)) ||
+            (rewind_valid && rewind.channel == RFT_CHANNEL_W'(c));
+      end
     end
   end
 
