@@ -685,9 +685,23 @@ package rft_model_pkg;
       bound   = value - 32'h4000_0000;
       if (seq_lt(ch_f[c], bound)) ch_f[c] = bound;
       if (seq_lt(ch_r[c], bound)) ch_r[c] = bound;
+      discard_behind(c);
       for (int i = 0; i < int'(cfg.instruments); i++) begin
         if (snap_held[i] && inst_channel(i) == c && seq_lt(snap_seq[i], value)) snap_held[i] = 0;
       end
+    endfunction
+
+    // Pool entries more than 2^30 behind C can never be replayed, because F is at least
+    // C - 2^30, so they are dropped and counted like any other discard
+    function void discard_behind(int c);
+      bit [31:0] bound = ch_c[c] - 32'h4000_0000;
+      int kept = 0;
+      foreach (pool[j]) begin
+        if (pool[j].channel == c && seq_lt(pool[j].msg.seq, bound))
+          counters[RFT_CNT_POOL_DISCARD]++;
+        else pool[kept++] = pool[j];
+      end
+      while (pool.size() > kept) void'(pool.pop_back());
     endfunction
 
     function int lookup_frame(int line, int tag, int channel);
@@ -849,6 +863,7 @@ package rft_model_pkg;
       ch_r[c] = seq_max(ch_r[c], high);
       ch_c[c] = seq_max(ch_c[c], high);
       ch_e[c] = seq_max(ch_e[c], high + 1);
+      discard_behind(c);
       window = window.find(x) with (x.channel != c);
       gap_running[c] = 0;
       gap_timer[c] = 0;

@@ -639,6 +639,26 @@ module test_model;
     check("snapshot at F accepted", !m.is_stale(1));
   endfunction
 
+  // An expiry moves C more than 2^30 past a pool entry, which is then discarded
+  function automatic void test_drag_discard();
+    byte unsigned p[$];
+    rft_model_frame_t r;
+    setup(RFT_CFG_CALENDAR);
+    m.reg_write(RFT_REG_GAP_TIMEOUT, 100);
+    snapshot(1, 9, '{100}, '{5}, '{}, '{});
+    add_msg(p, 1, 1, 0, 0, 2, 10, 50, 1);
+    r = send(0, p);
+    check("message of a stale instrument retires into the pool", m.pool_size() == 1);
+    p.delete();
+    add_msg(p, 1, 0, 0, 1, 1, 12, 99, 1);
+    add_msg(p, 1, 1, 0, 1, 1, 32'h4000_000D, 98, 1);
+    r = send(0, p);
+    m.tick(101 + int'(GAP_DELAY));
+    result = m.counter(RFT_CNT_EXPIRY) == 1 && m.reg_read(16'h0104) == 32'h4000_000D &&
+        m.pool_size() == 0 && m.counter(RFT_CNT_POOL_DISCARD) == 1;
+    check("entry more than 2^30 behind C after an expiry is discarded and counted", result);
+  endfunction
+
   function automatic void test_frames();
     byte unsigned p[$];
     byte unsigned f[$];
@@ -1384,6 +1404,7 @@ module test_model;
     test_rollback();
     test_snapshots();
     test_gap_expiry();
+    test_drag_discard();
     test_frames();
     test_decisions();
     test_registers();
