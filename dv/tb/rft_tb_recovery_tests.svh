@@ -673,6 +673,52 @@ task automatic test_rollback_mid_event();
   check_all();
 endtask
 
+// Instrument 1 is stale and line A's open frame buffers three messages for it, with line B's
+// copies as shadows. A snapshot from before them commits while the frame is open, and the
+// replay goes on into the journal, so the instrument is valid before the frame ends. In round
+// 0 the frames end good and the converted entries retire as final. In round 1 line A's frame
+// ends bad, the undo of a converted entry makes the instrument stale again, and B's copies are
+// buffered by the redo.
+task automatic test_replay_into_journal();
+  configure(1);
+  reg_write(RFT_REG_DURATION_LIMIT, 3000);
+  enable_fillers();
+  start_books();
+  for (int round = 0; round < 2; round++) begin
+    rft_tb_frame frame;
+    rft_tb_sent rec_a;
+    rft_tb_sent rec_b;
+    rft_tb_sent snap_rec;
+    gen_side_t old_book[2];
+    bit [31:0] old_seq;
+    bit [31:0] data;
+
+    make_stale(1);
+    old_book = stim.gen_book[1];
+    old_seq = stim.next_seq[0] - 1;
+    frame = stim.incr_frame(0);
+    for (int k = 0; k < 3; k++) frame.add(stim.gen_random_op(1, k == 2));
+    frame.add(filler_msg(0, 0));
+    frame.add(filler_msg(0, 1));
+    stim.align_lines();
+    rec_a = stim.queue_frame(0, frame, round == 1, 0, 0, 500);
+    rec_b = stim.queue_frame(1, frame, 0, 20, 0, 600);
+    wait_classified(rec_b, 3);
+    snap_rec = stim.queue_frame(LINE_SNAP, book_snapshot(1, old_seq, old_book));
+    wait_ended(snap_rec);
+    do reg_read(RFT_REG_STALE_BASE, data); while (data[1] && !rec_a.ended);
+    if (data[1]) fail($sformatf("round %0d: instrument 1 not valid before its frame ended", round));
+    wait_lines();
+    wait_quiet();
+    check_books();
+    if (round == 1) recover(1);
+    stim.queue_event(0, 3);
+    wait_quiet();
+    check_ladders();
+  end
+  check_all();
+endtask
+
 task automatic run_recovery_test(string name);
   case (name)
     "retract_stall": test_retract_stall();
@@ -681,6 +727,7 @@ task automatic run_recovery_test(string name);
     "held_entry_replay": test_held_entry_replay();
     "replay_mid_event": test_replay_mid_event();
     "rollback_mid_event": test_rollback_mid_event();
+    "replay_into_journal": test_replay_into_journal();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
