@@ -719,6 +719,50 @@ task automatic test_replay_into_journal();
   check_all();
 endtask
 
+// Instrument 1 is stale and line A's open frame buffers three messages for it, the first of
+// which deletes its best bid or ask, with line B's copies as shadows. A snapshot at the third commits
+// while both frames are open and its S is kept. A's frame ends bad, and the redo of B's shadows
+// must hold them without touching the book, so the delete is not applied a second time.
+task automatic test_snapshot_kept_redo();
+  configure(1);
+  reg_write(RFT_REG_DURATION_LIMIT, 3000);
+  enable_fillers();
+  start_books();
+  for (int round = 0; round < 2; round++) begin
+    rft_tb_frame frame;
+    rft_tb_sent rec_a;
+    rft_tb_sent rec_b;
+    rft_tb_sent snap_rec;
+    bit [31:0] data;
+    int best;
+
+    make_stale(1);
+    frame = stim.incr_frame(0);
+    best  = stim.gen_book[1][round[0]].price[0];
+    frame.add(stim.op_msg(RFT_OP_DELETE, 1, round[0], 0, best, 0, 0));
+    for (int k = 0; k < 2; k++) frame.add(stim.gen_random_op(1, k == 1));
+    frame.add(filler_msg(0, 0));
+    frame.add(filler_msg(0, 1));
+    stim.align_lines();
+    rec_a = stim.queue_frame(0, frame, 1, 0, 0, 400);
+    rec_b = stim.queue_frame(1, frame, 0, 20, 0, 500);
+    wait_classified(rec_b, 3);
+    snap_rec =
+        stim.queue_frame(LINE_SNAP, book_snapshot(1, stim.next_seq[0] - 3, stim.gen_book[1]));
+    wait_ended(snap_rec);
+    wait_cycles(40);
+    reg_read(RFT_REG_STALE_BASE, data);
+    if (data[1]) fail($sformatf("round %0d: snapshot at the third message refused", round));
+    wait_lines();
+    wait_quiet();
+    check_books();
+    stim.queue_event(0, 3);
+    wait_quiet();
+    check_ladders();
+  end
+  check_all();
+endtask
+
 task automatic run_recovery_test(string name);
   case (name)
     "retract_stall": test_retract_stall();
@@ -728,6 +772,7 @@ task automatic run_recovery_test(string name);
     "replay_mid_event": test_replay_mid_event();
     "rollback_mid_event": test_rollback_mid_event();
     "replay_into_journal": test_replay_into_journal();
+    "snapshot_kept_redo": test_snapshot_kept_redo();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
