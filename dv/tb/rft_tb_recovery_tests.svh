@@ -763,6 +763,146 @@ task automatic test_snapshot_kept_redo();
   check_all();
 endtask
 
+// Random traffic with faults of every kind together: bad frame ends, header drops, frames lost
+// on one line, messages lost on both lines until the gap expires, and single- and double-bit
+// errors in the master book rows. Every iteration sends one event.
+task automatic test_random_faults(int count);
+  longint gap_deadline[RFT_CHANNELS_MAX];
+  bit stale_pending[USED_INSTRUMENTS];
+  int gaps;
+  int singles;
+  int doubles;
+  int bad_ends;
+  int read_only_writes;
+
+  configure(1);
+  reg_write(RFT_REG_GAP_TIMEOUT, 300);
+  start_books();
+  dec_backpressure = 20;
+  ladder_backpressure = 20;
+  foreach (gap_deadline[c]) gap_deadline[c] = -1;
+  foreach (stale_pending[i]) stale_pending[i] = 0;
+  gaps = 0;
+  singles = 0;
+  doubles = 0;
+  bad_ends = 0;
+  read_only_writes = 0;
+
+  for (int iteration = 0; iteration < count; iteration++) begin
+    int channel;
+    int choice;
+    int open_channels[$];
+    bit any_gap;
+
+    // Channels whose gap has expired get their instruments back
+    open_channels.delete();
+    any_gap = 0;
+    for (int c = 0; c < RFT_CHANNELS_MAX; c++) begin
+      if (gap_deadline[c] >= 0 && now >= gap_deadline[c]) begin
+        wait_lines();
+        for (int i = 4 * c; i < 4 * c + 4; i++) begin
+          recover(i);
+          stale_pending[i] = 0;
+        end
+        gap_deadline[c] = -1;
+      end
+      if (gap_deadline[c] >= 0) any_gap = 1;
+      else open_channels.push_back(c);
+    end
+    if (open_channels.size() == 0) begin
+      wait_cycles(50);
+      continue;
+    end
+    channel = open_channels[urand(0, open_channels.size()-1)];
+
+    // One event
+    choice  = urand(0, 99);
+    if (choice < 65) begin
+      stim.queue_event(channel, urand(1, 4), urand(-20, 20));
+    end else if (choice < 80) begin
+      bad_end_case(urand(0, 4), urand(-10, 30), channel);
+      bad_ends++;
+    end else if (choice < 90 || any_gap) begin
+      rft_tb_frame frame;
+      frame = stim.incr_frame(channel);
+      frame.add(stim.gen_random_op(4 * channel + urand(0, 3), 1));
+      stim.align_lines();
+      void'(stim.queue_frame(urand(0, 1), frame, 0, 0, 3));
+    end else begin
+      header_case(urand(0, 15));
+    end
+
+    // At most one fault with it
+    choice = urand(0, 99);
+    if (choice < 4 && open_channels.size() > 1) begin
+      stim.next_seq[channel] += 1;
+      stim.queue_event(channel, urand(1, 3), urand(-4, 4));
+      wait_lines();
+      gap_deadline[channel] = now + 300 + 200;
+      gaps++;
+    end else if (choice < 14) begin
+      int row;
+      bit side;
+      row  = 4 * channel + urand(0, 3);
+      side = urand(0, 1);
+      wait_lines();
+      wait_cycles(40);
+      model_sync();
+      if (!model.is_stale(row) && stim.gen_book[row][side].count > 0) begin
+        rft_tb_frame frame;
+        if (choice < 11) begin
+          flip_book(0, side, row, 72 * live_level(row, side) + ecc_bit(urand(0, 2)));
+          model.ecc_corrected(row);
+          singles++;
+        end else begin
+          flip_double(0, side, row);
+          model.ecc_uncorrectable(row);
+          stale_pending[row] = 1;
+          doubles++;
+        end
+
+        // An update of the flipped side reads the row
+        frame = stim.incr_frame(channel);
+        frame.add(stim.op_msg(
+                  RFT_OP_CHANGE, row, side, 0, stim.gen_book[row][side].price[0], urand(1, 40), 1));
+        stim.queue_pair(frame, urand(0, 4));
+      end
+    end
+
+    // Writes into the read-only sequence, counter and stale views must be ignored
+    if (urand(0, 49) == 0) begin
+      bit [15:0] bases[3] = '{RFT_REG_SEQ_BASE, RFT_REG_COUNTER_BASE, RFT_REG_STALE_BASE};
+      reg_write(16'(bases[urand(0, 2)] + 4 * urand(0, 7)), $urandom);
+      read_only_writes++;
+    end
+
+    // Rows made stale by a double-bit error come back by snapshot now and then
+    if (urand(0, 19) == 0) begin
+      wait_lines();
+      wait_cycles(40);
+      foreach (stale_pending[i])
+      if (stale_pending[i] && gap_deadline[stim.inst_channel[i]] < 0) begin
+        recover(i);
+        stale_pending[i] = 0;
+      end
+    end
+    wait_cycles(urand(0, 40));
+  end
+
+  // Recover what is left, then compare everything
+  wait_lines();
+  for (int c = 0; c < RFT_CHANNELS_MAX; c++) begin
+    while (gap_deadline[c] >= 0 && now < gap_deadline[c]) @(posedge clk);
+    if (gap_deadline[c] >= 0) for (int i = 4 * c; i < 4 * c + 4; i++) stale_pending[i] = 1;
+  end
+  foreach (stale_pending[i]) if (stale_pending[i]) recover(i);
+  $display("FAULTS %s seed=%0d: %0d events, %0d bad ends, %0d gaps", test_name, seed, count,
+           bad_ends, gaps);
+  $display("FAULTS %s seed=%0d: %0d single and %0d double bit flips, %0d read-only writes",
+           test_name, seed, singles, doubles, read_only_writes);
+  check_all();
+endtask
+
 task automatic run_recovery_test(string name);
   case (name)
     "retract_stall": test_retract_stall();
@@ -773,6 +913,7 @@ task automatic run_recovery_test(string name);
     "rollback_mid_event": test_rollback_mid_event();
     "replay_into_journal": test_replay_into_journal();
     "snapshot_kept_redo": test_snapshot_kept_redo();
+    "random_faults": test_random_faults(1000);
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

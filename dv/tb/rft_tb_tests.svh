@@ -232,13 +232,12 @@ task automatic header_case(int fault);
 endtask
 
 // A bad frame end on line A, with a good copy on line B
-task automatic bad_end_case(int cause, int skew);
+task automatic bad_end_case(int cause, int skew, int channel = -1);
   rft_tb_frame frame;
   rft_tb_frame good;
-  int channel;
   bit mac_bad;
   int hold;
-  channel = urand(0, 3);
+  if (channel < 0) channel = urand(0, 3);
   frame = stim.incr_frame(channel);
   good = stim.incr_frame(channel);
   for (int k = 0; k < 3; k++) begin
