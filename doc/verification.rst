@@ -35,9 +35,9 @@ count:
 
 Every run starts from random flop and RAM contents (Verilator
 ``--x-initial unique`` and ``+verilator+rand+reset+2``) with assertions on.
-The suites run side by side, and the two top-level lists are split into
-shards of one line in every ``nproc / 2`` that run at once from the same
-binary.
+The suites run side by side. The two top-level builds compile with half the
+cores each and the unit builds with a quarter, and each top-level list is
+split into ``nproc / 2`` shards that run at once from the same binary.
 
 Register header check
 ---------------------

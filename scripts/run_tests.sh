@@ -8,16 +8,18 @@ suites=(dv/model dv/unit/regs dv/unit/book dv/unit/syst dv/tb dv/tb_ratio)
 cores=$(nproc)
 mkdir -p "$build/logs"
 
-# Suites run side by side. Each build gets a share of the cores, and the top-level test lists
-# are split into shards that run at once from one binary.
-jobs=$(( cores / 3 > 1 ? cores / 3 : 1 ))
-shards=$(( cores / 2 > 1 ? cores / 2 : 1 ))
+# Suites run side by side. The C++ compile of the two top-level builds is the long pole, so
+# they get half the cores each and the unit builds a quarter. The top-level test lists are
+# split into shards that run at once from one binary.
+half=$(( cores / 2 > 1 ? cores / 2 : 1 ))
+quarter=$(( cores / 4 > 1 ? cores / 4 : 1 ))
+shards=$half
 
 # With COVERAGE=1 every RTL build carries line, branch and cover-point counters, and the
 # testbench files are left out of the line counts by dv/coverage.vlt
-make_args=(JOBS="$jobs")
+verilator=()
 if [ "${COVERAGE:-0}" = 1 ]; then
-  make_args+=(VERILATOR="verilator --coverage-line --coverage-user $root/dv/coverage.vlt")
+  verilator=(VERILATOR="verilator --coverage-line --coverage-user $root/dv/coverage.vlt")
 fi
 
 run_suite() {
@@ -29,7 +31,7 @@ run_suite() {
         filelist=rtl/rft_ratio.f
         list=$root/dv/tests/cases/ratio.list
       fi
-      local tb=(make -C "$root/dv/tb" BUILD="$dir" FILELIST="$filelist" "${make_args[@]}")
+      local tb=(make -C "$root/dv/tb" BUILD="$dir" FILELIST="$filelist" JOBS="$half" "${verilator[@]}")
       "${tb[@]}" build >"$log" 2>&1 || return
       grep -vE '^\s*(#|$)' "$list" | split -n "r/$shards" - "$dir/shard-"
       for shard in "$dir"/shard-*; do
@@ -46,7 +48,7 @@ run_suite() {
         sed -i -E 's/^([0-9]+ passed, [0-9]+ failed)/shard: \1/' "$log"
       fi
       ;;
-    *) make -C "$root/$suite" run BUILD="$dir" "${make_args[@]}" >"$log" 2>&1 ;;
+    *) make -C "$root/$suite" run BUILD="$dir" JOBS="$quarter" "${verilator[@]}" >"$log" 2>&1 ;;
   esac
 }
 
