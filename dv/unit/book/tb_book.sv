@@ -64,6 +64,12 @@ module tb_book;
   rft_cls_t pool_push;
   logic touch_valid;
   rft_cls_t touch;
+  logic unfail_valid;
+  logic [RFT_INST_W-1:0] unfail_instrument;
+  logic scan_valid = 1'b0;
+  logic [RFT_INST_W-1:0] scan_instrument = '0;
+  logic [31:0] scan_seq = '0;
+  logic scan_done;
   logic [SLOTS-1:0] mirror_read = '0;
   logic [SLOTS-1:0][RFT_INST_W-1:0] mirror_instrument = '0;
   rft_mirror_rsp_t [SLOTS-1:0] mirror_rsp;
@@ -82,6 +88,7 @@ module tb_book;
       .clk(clk),
       .rst_n(rst_n),
       .regs(regs),
+      .channel_state('0),
       .cls_valid(cls_valid),
       .cls_ready(cls_ready),
       .cls(cls),
@@ -122,6 +129,14 @@ module tb_book;
       .pool_push(pool_push),
       .touch_valid(touch_valid),
       .touch(touch),
+      .unfail_valid(unfail_valid),
+      .unfail_instrument(unfail_instrument),
+      .pool_push_now(),
+      .pool_push_now_instrument(),
+      .scan_valid(scan_valid),
+      .scan_instrument(scan_instrument),
+      .scan_seq(scan_seq),
+      .scan_done(scan_done),
       .mirror_read(mirror_read),
       .mirror_instrument(mirror_instrument),
       .mirror_rsp(mirror_rsp),
@@ -140,6 +155,9 @@ module tb_book;
   rft_row_t book[N][2];
   // Book as a read sampled in the current cycle sees it
   rft_row_t visible[N][2];
+  // Snapshot sequences kept per instrument
+  bit kept[N];
+  bit [31:0] kept_seq[N];
   // Injected error state per copy, instrument and side: 0, 1 or 2 flipped bits
   int error_bits[COPIES][N][2];
 
@@ -156,6 +174,7 @@ module tb_book;
     rft_cls_t          entry;
     rft_journal_kind_e kind;
     rft_row_t          row_before;
+    bit                converted;
   } journal_item_t;
   journal_item_t journal[$];
 
@@ -186,6 +205,7 @@ module tb_book;
   // Rollback expectations
   rft_seq_event_t expect_rewind[$];
   rft_cls_t expect_touch[$];
+  int expect_unfail[$];
   rft_cls_t expect_redo[$];
   rft_cls_t redo_cls_queue[$];
   bit [7:0] bad_tags[2][$];
@@ -194,6 +214,8 @@ module tb_book;
   int redo_percent = 80;
   bit redo_promote = 0;
   int count_rollback = 0;
+  int scans_done = 0;
+  int conversions = 0;
   int redo_count = 0;
   int rewind_count = 0;
   int touch_count = 0;
@@ -303,6 +325,7 @@ module tb_book;
     if (is_stale) return RFT_JOURNAL_BUFFERED;
     worst = (error_bits[0][i][0] > error_bits[0][i][1]) ? error_bits[0][i][0] : error_bits[0][i][1];
     if (worst >= 2) return RFT_JOURNAL_BUFFERED;
+    if (!is_replay && kept[i] && rft_seq_le(msg.seq, kept_seq[i], 32)) return RFT_JOURNAL_HELD;
     row = book[i][s];
     if (!model_operation(
             row,
@@ -350,6 +373,7 @@ module tb_book;
         e.seq = item.entry.msg.seq;
         expect_rewind.push_back(e);
       end
+      if (item.kind == RFT_JOURNAL_FAILED) expect_unfail.push_back(i);
       if (item.kind == RFT_JOURNAL_APPLIED) begin
         expect_touch.push_back(item.entry);
         book[i][s] = item.row_before;
@@ -497,7 +521,8 @@ module tb_book;
                  ));
         end
         to_pool = item.kind == RFT_JOURNAL_BUFFERED || item.kind == RFT_JOURNAL_FAILED ||
-            (item.kind == RFT_JOURNAL_APPLIED && stale_seen[item.entry.msg.instrument[RFT_INST_W-1:0]]);
+            ((item.kind == RFT_JOURNAL_APPLIED || item.kind == RFT_JOURNAL_HELD) && !item.converted &&
+             stale_seen[item.entry.msg.instrument[RFT_INST_W-1:0]]);
         if (pool_push_valid !== to_pool)
           fail($sformatf(
                "seq %0d pool_push_valid %0b, expected %0b (kind %s)",
@@ -514,6 +539,39 @@ module tb_book;
       end
     end else if (pool_push_valid) begin
       fail("pool_push without retire");
+    end
+
+    // The journal scan of a replay converts the instrument's buffered entries above S in order
+    if (scan_done) begin
+      int i = int'(scan_instrument);
+      scans_done++;
+      foreach (journal[j]) begin
+        rft_level_t saved;
+        rft_row_t row;
+        if (journal[j].kind != RFT_JOURNAL_BUFFERED || int'(journal[j].entry.msg.instrument) != i ||
+            !rft_seq_lt(scan_seq, journal[j].entry.msg.seq, 32))
+          continue;
+        row = book[i][journal[j].entry.msg.side];
+        if (!model_operation(
+                row,
+                journal[j].entry.msg.op,
+                journal[j].entry.msg.side,
+                int'(journal[j].entry.msg.level),
+                level_word(
+                    int'(journal[j].entry.msg.price), int'(journal[j].entry.msg.quantity)
+                ),
+                saved
+            )) begin
+          fail("a converted entry failed in the model");
+          break;
+        end
+        journal[j].row_before = book[i][journal[j].entry.msg.side];
+        journal[j].kind = RFT_JOURNAL_APPLIED;
+        journal[j].converted = 1;
+        book[i][journal[j].entry.msg.side] = row;
+        push_write(cycle, i, (journal[j].entry.msg.side == RFT_SIDE_BID) ? 2'b01 : 2'b10);
+        conversions++;
+      end
     end
 
     // Rollback: the walk that starts now, then its outputs
@@ -537,6 +595,11 @@ module tb_book;
                ));
       end
     end
+    if (unfail_valid) begin
+      if (expect_unfail.size() == 0) fail("unexpected undo of a failed entry");
+      else if (int'(unfail_instrument) != expect_unfail.pop_front())
+        fail("undone failed entry names the wrong instrument");
+    end
     if (touch_valid) begin
       if (expect_touch.size() == 0) fail("unexpected touch");
       else if (touch !== expect_touch.pop_front()) fail("touch payload");
@@ -553,6 +616,7 @@ module tb_book;
       while (expect_redo.size() > 0 && expect_redo[0].source != RFT_SRC_DRAIN &&
              frame_bad[expect_redo[0].line][expect_redo[0].tag])
       void'(expect_redo.pop_front());
+      if (expect_unfail.size() != 0) fail("undo of a failed entry missing");
       if (expect_rewind.size() != 0 || expect_touch.size() != 0 || expect_redo.size() != 0)
         fail($sformatf(
              "rollback ended with %0d rewinds, %0d touches, %0d redos missing",
@@ -668,6 +732,7 @@ module tb_book;
       journal_item_t item;
       item.entry = cls;
       item.row_before = book[cls.msg.instrument[RFT_INST_W-1:0]][cls.msg.side];
+      item.converted = 0;
       if (cls.cls == RFT_CLS_APPLY) item.kind = model_update(cls.msg, 0, edge_p);
       else item.kind = RFT_JOURNAL_SHADOW;
       journal.push_back(item);
@@ -692,6 +757,8 @@ module tb_book;
       int i = int'(snap_write.instrument);
       book[i][BID] = snap_write.bid;
       book[i][ASK] = snap_write.ask;
+      kept[i] = 1;
+      kept_seq[i] = snap_write.seq;
       push_write(edge_p, i, 2'b11);
       void'(snap_queue.pop_front());
     end
@@ -817,9 +884,11 @@ module tb_book;
     frame_bad[line][open_tag[line]] = 0;
   endtask
 
-  task automatic snapshot(int instrument, rft_row_t bid, rft_row_t ask);
+  task automatic snapshot(int instrument, rft_row_t bid, rft_row_t ask, int seq = 0);
     rft_snap_write_t s;
+    s = '0;
     s.instrument = RFT_INST_W'(instrument);
+    s.seq = 32'(seq);
     s.bid = bid;
     s.ask = ask;
     snap_queue.push_back(s);
@@ -838,7 +907,7 @@ module tb_book;
   task automatic check_journal_applied();
     logic [RFT_INSTRUMENTS_MAX-1:0] expected = '0;
     foreach (journal[j]) begin
-      if (journal[j].kind == RFT_JOURNAL_APPLIED || journal[j].kind == RFT_JOURNAL_FAILED)
+      if (journal[j].kind inside {RFT_JOURNAL_APPLIED, RFT_JOURNAL_FAILED, RFT_JOURNAL_HELD})
         expected[journal[j].entry.msg.instrument[RFT_INST_W-1:0]] = 1'b1;
     end
     if (journal_applied !== expected)
@@ -931,6 +1000,7 @@ module tb_book;
     journal_serial.delete();
     expect_rewind.delete();
     expect_touch.delete();
+    expect_unfail.delete();
     expect_redo.delete();
     redo_cls_queue.delete();
     redo_promote = 0;
@@ -958,12 +1028,15 @@ module tb_book;
     end
     for (int i = 0; i < N; i++) begin
       stale_delay[i] = 0;
+      kept[i] = 0;
       for (int c = 0; c < COPIES; c++) begin
         error_bits[c][i][0] = 0;
         error_bits[c][i][1] = 0;
       end
     end
     clear_tallies();
+    scans_done = 0;
+    conversions = 0;
     retired = 0;
     pool_pushes = 0;
     repeat (3) @(negedge clk);
@@ -1444,6 +1517,14 @@ module tb_book;
     end_frame(0, 0);
     wait_idle();
     if (count_rollback != 10) fail($sformatf("%0d rollbacks counted, expected 10", count_rollback));
+
+    // An integrity failure inside a bad frame is reported when the walk undoes it
+    apply(RFT_OP_DELETE, 3, BID, 9, 0, 0);
+    apply(RFT_OP_ADD, 2, ASK, 0, 110, 3);
+    wait_idle();
+    end_frame(0, 0);
+    wait_idle();
+    if (count_rollback != 11) fail("rollback of a failed entry not counted");
     end_test();
   endtask
 
@@ -1549,6 +1630,111 @@ module tb_book;
     end_test();
   endtask
 
+  // Applies at or below a kept snapshot sequence leave the book alone
+  task automatic test_held();
+    rft_cls_t first;
+    int pushes_before;
+    begin_test("held");
+    first = make_cls(RFT_OP_ADD, 2, BID, 0, 101, 5);
+    snapshot(2, ladder(BID, 100, 4), ladder(ASK, 120, 4), int'(first.msg.seq) + 2);
+    wait_idle();
+    send(first);
+    apply(RFT_OP_ADD, 2, BID, 0, 102, 5);
+    apply(RFT_OP_DELETE, 2, ASK, 0, 0, 0);
+    apply(RFT_OP_ADD, 2, BID, 0, 103, 5);
+    wait_idle();
+    if (!journal_applied[2]) fail("held entries do not refuse a snapshot");
+    check_all_mirrors();
+    check_master();
+
+    // A bad end rewinds the held entries without touching the book
+    end_frame(0, 0);
+    wait_idle();
+    check_all_mirrors();
+    check_master();
+
+    // Held entries of an instrument that went stale retire into the pool
+    first = make_cls(RFT_OP_DELETE, 2, BID, 0, 0, 0);
+    snapshot(2, ladder(BID, 90, 3), ladder(ASK, 130, 3), int'(first.msg.seq) + 1);
+    wait_idle();
+    send(first);
+    apply(RFT_OP_DELETE, 2, BID, 0, 0, 0);
+    wait_idle();
+    stale[2] = 1'b1;
+    pushes_before = pool_pushes;
+    end_frame(0);
+    wait_idle();
+    if (pool_pushes != pushes_before + 2) fail("held entries of a stale instrument not pooled");
+    stale[2] = 1'b0;
+    end_test();
+  endtask
+
+  // The last step of a replay converts the instrument's buffered entries in the journal
+  task automatic replay_scan(int instrument, int seq);
+    int guard = 0;
+    int scans_before = scans_done;
+    scan_instrument = RFT_INST_W'(instrument);
+    scan_seq = 32'(seq);
+    scan_valid = 1'b1;
+    while (scans_done == scans_before && guard < 2000) begin
+      @(negedge clk);
+      guard++;
+    end
+    scan_valid = 1'b0;
+    if (guard >= 2000) fail("journal scan never finished");
+  endtask
+
+  task automatic test_journal_replay();
+    rft_cls_t first;
+    int retired_before;
+    int pushes_before;
+    begin_test("journal_replay");
+    snapshot(3, ladder(BID, 100, 6), ladder(ASK, 120, 6));
+    wait_idle();
+
+    // Buffered entries of a stale instrument among other traffic, frame still open
+    stale[3] = 1'b1;
+    first = make_cls(RFT_OP_DELETE, 3, BID, 0, 0, 0);
+    send(first);
+    apply(RFT_OP_ADD, 1, ASK, 0, 119, 2);
+    apply(RFT_OP_ADD, 3, BID, 0, 103, 4);
+    apply(RFT_OP_CHANGE, 3, ASK, 1, 122, 8);
+    apply(RFT_OP_DELETE, 2, BID, 0, 0, 0);
+    apply(RFT_OP_DELETE, 3, ASK, 0, 0, 0);
+    wait_idle();
+    snapshot(3, ladder(BID, 100, 5), ladder(ASK, 120, 5), int'(first.msg.seq));
+    wait_idle();
+    replay_scan(3, int'(first.msg.seq));
+    if (conversions != 3) fail($sformatf("%0d entries converted, expected 3", conversions));
+    stale[3] = 1'b0;
+    check_all_mirrors();
+    check_master();
+
+    // A bad end undoes the converted entries
+    end_frame(0, 0);
+    wait_idle();
+    check_all_mirrors();
+    check_master();
+    if (stale_integrity_seen[3] == 0) fail("undone conversion did not make the instrument stale");
+
+    // Converted entries of a stale instrument retire as final
+    stale[3] = 1'b1;
+    apply(RFT_OP_DELETE, 3, BID, 0, 0, 0);
+    apply(RFT_OP_DELETE, 3, ASK, 0, 0, 0);
+    wait_idle();
+    snapshot(3, ladder(BID, 80, 4), ladder(ASK, 140, 4), 0);
+    wait_idle();
+    replay_scan(3, 0);
+    retired_before = retired;
+    pushes_before = pool_pushes;
+    end_frame(0);
+    wait_idle();
+    if (retired != retired_before + 2 || pool_pushes != pushes_before)
+      fail("converted entries went to the pool");
+    stale[3] = 1'b0;
+    end_test();
+  endtask
+
   // Reset in the middle of traffic, then an operation in the first cycle after it
   task automatic test_reset_mid_traffic();
     begin_test("reset_mid_traffic");
@@ -1570,6 +1756,8 @@ module tb_book;
     test_journal();
     test_reset_mid_traffic();
     test_rollback();
+    test_held();
+    test_journal_replay();
     test_random(1, 3000);
     test_random(2, 3000);
     test_random(3, 3000);
