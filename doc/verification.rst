@@ -374,24 +374,12 @@ and m22 was run again once the runner followed moved lines.
      - plus to minus
      - tb snapshot_cases 1
      - killed (assertion)
-   * - m05
-     - arb
-     - ``rft_arb_channels.sv:303``
-     - eq to ne
-     - tb random 1
-     - killed (assertion)
    * - m06
      - arb
      - ``rft_arb_channels.sv:338``
      - and to or
      - tb bad_frame 1
      - waived
-   * - m07
-     - book
-     - ``rft_book.sv:137``
-     - and to or
-     - tb replay256 1
-     - killed (assertion)
    * - m08
      - book
      - ``rft_book.sv:179``
@@ -500,23 +488,11 @@ and m22 was run again once the runner followed moved lines.
      - and to or
      - tb bad_frame 1
      - killed (cycle watchdog)
-   * - m26
-     - dec
-     - ``rft_dec_queue.sv:65``
-     - index off by one
-     - tb bad_frame 1
-     - killed (check failed)
    * - m27
      - dec
      - ``rft_dec_result.sv:146``
      - fill flip
      - tb first_cycle 1
-     - killed (check failed)
-   * - m28
-     - dec
-     - ``rft_dec_result.sv:201``
-     - invert condition
-     - tb stale_ladder_read 1
      - killed (check failed)
    * - m29
      - csr
@@ -533,6 +509,11 @@ and m22 was run again once the runner followed moved lines.
 
 The waiver of m06 holds because the drag of F and R behind C acts only when
 they trail C by more than 2^30 sequences, which no simulation can reach.
+
+The RTL changes that followed rewrote four of the drawn lines, so rows m05
+(``rft_arb_channels.sv:303``), m07 (``rft_book.sv:137``), m26
+(``rft_dec_queue.sv:65``) and m28 (``rft_dec_result.sv:201``) have left the
+table, which now holds 26 rows. No rows have been drawn to replace them.
 
 The tests added for the survivors all pass on the unchanged design.
 
