@@ -185,7 +185,8 @@ its first decision a second time with a new number. ``startup``,
 ``book_ops``, ``random 1``, ``fanout3`` and ``stress 1`` then fail with the
 one-to-one match and pass with the earlier check by value.
 
-The last full run of ``make coverage`` (330 tests, all passing) gave these
+The last full run of ``make coverage`` (330 tests, all passing, with 45
+calendar and 13 ratio top-level runs, before the lists grew) gave these
 figures. Line points of both builds are all hit once the assertion blocks and
 the constant functions of the SECDED code are excluded. The calendar build
 meets the branch target, and the ratio build does not, so ``make coverage``
@@ -225,9 +226,9 @@ fails on it.
      - 1016/1058 (96.0%)
      - 956/1084 (88.2%)
 
-The ratio build runs only 13 top-level tests, none of which exercises gaps,
+In that run the ratio build had 13 top-level tests, none of which exercised gaps,
 expiry, ECC errors, snapshots other than a plain accepted one, the replay
-pool or the reorder window. That is where its missing branches are
+pool or the reorder window. That is where its missing branches were
 (``rft_arb_channels``, ``rft_recov_pool``, ``rft_recov_snap`` and
 ``rft_recov_window``), and running the recovery and error tests of the
 calendar list on the ratio build is the first step. Ten arms in ``rft_csr``
