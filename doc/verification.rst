@@ -37,9 +37,9 @@ count:
 
 Every run starts from random flop and RAM contents (Verilator
 ``--x-initial unique`` and ``+verilator+rand+reset+2``) with assertions on.
-The suites run side by side, and the two top-level lists are split into
-shards of one line in every ``nproc / 2`` that run at once from the same
-binary.
+The suites run side by side. The two top-level builds compile with half the
+cores each and the unit builds with a quarter, and each top-level list is
+split into ``nproc / 2`` shards that run at once from the same binary.
 
 Register header check
 ---------------------
@@ -184,6 +184,73 @@ We checked the decision match on a copy of the RTL in which ``rft_dec`` sends
 its first decision a second time with a new number. ``startup``,
 ``book_ops``, ``random 1``, ``fanout3`` and ``stress 1`` then fail with the
 one-to-one match and pass with the earlier check by value.
+
+The last full run of ``make coverage`` (330 tests, all passing, with 45
+calendar and 13 ratio top-level runs, before the lists grew) gave these
+figures. Line points of both builds are all hit once the assertion blocks and
+the constant functions of the SECDED code are excluded. The calendar build
+meets the branch target, and the ratio build does not, so ``make coverage``
+fails on it.
+
+.. list-table:: Branch coverage per unit
+   :header-rows: 1
+
+   * - unit
+     - calendar build
+     - ratio build
+   * - rx
+     - 104/106 (98.1%)
+     - 101/106 (95.3%)
+   * - arb
+     - 115/123 (93.5%)
+     - 95/123 (77.2%)
+   * - book
+     - 209/213 (98.1%)
+     - 190/213 (89.2%)
+   * - recov
+     - 212/224 (94.6%)
+     - 170/224 (75.9%)
+   * - syst
+     - 96/97 (99.0%)
+     - 121/123 (98.4%)
+   * - dec
+     - 119/124 (96.0%)
+     - 120/124 (96.8%)
+   * - csr
+     - 131/141 (92.9%)
+     - 131/141 (92.9%)
+   * - common and top
+     - 30/30 (100%)
+     - 28/30 (93.3%)
+   * - all
+     - 1016/1058 (96.0%)
+     - 956/1084 (88.2%)
+
+In that run the ratio build had 13 top-level tests, none of which exercised gaps,
+expiry, ECC errors, snapshots other than a plain accepted one, the replay
+pool or the reorder window. That is where its missing branches were
+(``rft_arb_channels``, ``rft_recov_pool``, ``rft_recov_snap`` and
+``rft_recov_window``), and running the recovery and error tests of the
+calendar list on the ratio build is the first step. Ten arms in ``rft_csr``
+can never be taken in either build, because they guard an index past the
+build's number of channels, instruments or spreads and the shipped builds
+have the full numbers.
+
+.. list-table:: Cover point holes
+   :header-rows: 1
+
+   * - build
+     - bins not hit
+   * - calendar (86 of 95 hit)
+     - queue overflow on lines A and B, a snapshot frame with no room, a
+       snapshot rejected for the journal, a reorder window drop, a bad frame
+       on line B, and writes into the sequence view, counters and stale map
+   * - ratio (61 of 91 hit, 4 excluded)
+     - the calendar holes, and besides these ahead, gap, expiry, ECC
+       corrected and uncorrected, journal full, a dropped decision, pool
+       discard, every snapshot outcome other than applied, malformed frames
+       on every line, header drops on lines B and S, bad frames on lines B and
+       S, and reads of the instrument, spread and threshold registers
 
 Formal proofs
 -------------
@@ -374,24 +441,12 @@ and m22 was run again once the runner followed moved lines.
      - plus to minus
      - tb snapshot_cases 1
      - killed (assertion)
-   * - m05
-     - arb
-     - ``rft_arb_channels.sv:303``
-     - eq to ne
-     - tb random 1
-     - killed (assertion)
    * - m06
      - arb
      - ``rft_arb_channels.sv:338``
      - and to or
      - tb bad_frame 1
      - waived
-   * - m07
-     - book
-     - ``rft_book.sv:137``
-     - and to or
-     - tb replay256 1
-     - killed (assertion)
    * - m08
      - book
      - ``rft_book.sv:179``
@@ -500,23 +555,11 @@ and m22 was run again once the runner followed moved lines.
      - and to or
      - tb bad_frame 1
      - killed (cycle watchdog)
-   * - m26
-     - dec
-     - ``rft_dec_queue.sv:65``
-     - index off by one
-     - tb bad_frame 1
-     - killed (check failed)
    * - m27
      - dec
      - ``rft_dec_result.sv:146``
      - fill flip
      - tb first_cycle 1
-     - killed (check failed)
-   * - m28
-     - dec
-     - ``rft_dec_result.sv:201``
-     - invert condition
-     - tb stale_ladder_read 1
      - killed (check failed)
    * - m29
      - csr
@@ -533,6 +576,11 @@ and m22 was run again once the runner followed moved lines.
 
 The waiver of m06 holds because the drag of F and R behind C acts only when
 they trail C by more than 2^30 sequences, which no simulation can reach.
+
+The RTL changes that followed rewrote four of the drawn lines, so rows m05
+(``rft_arb_channels.sv:303``), m07 (``rft_book.sv:137``), m26
+(``rft_dec_queue.sv:65``) and m28 (``rft_dec_result.sv:201``) have left the
+table, which now holds 26 rows. No rows have been drawn to replace them.
 
 The tests added for the survivors all pass on the unchanged design.
 
