@@ -801,7 +801,9 @@ module rft_book_journal
   logic                                  front_converting;
   logic                                  scan_moved;
 
-  assign scan_start = scan_valid && !scan_running && !scan_done;
+  // A new scan waits for the conversions of a cancelled one to leave the
+  // pipeline, so that none of their outcomes can stop it
+  assign scan_start = scan_valid && !scan_running && !scan_done && (convert_pending == '0);
   assign scan_match = scan_inflight && (read_entry.cls.msg.instrument[RFT_INST_W-1:0] == scan_inst) &&
       (read_entry.kind == RFT_JOURNAL_BUFFERED) && !converted[scan_inflight_index] &&
       !convert_failed[scan_inflight_index] && rft_seq_lt(
@@ -825,7 +827,7 @@ module rft_book_journal
     end
   end
 
-  assign scan_blocks_retire = scan_start ||
+  assign scan_blocks_retire = (scan_valid && !scan_running) ||
       (scan_running && (scan_unexamined == '0 || front_converting));
 
   // The oldest entry that the scan has not finished with
