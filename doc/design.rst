@@ -90,6 +90,20 @@ In the ratio build the quantity normalisation adds two cycles between the
 operand arrival and the first cell, so ``head`` comes at issue + 9 (cycle 14),
 the first decision beat at cycle 16 and ``tail`` at issue + 28.
 
+``rft_arb`` reaches cycle 4 because a line head is compared with its channel
+while it is loaded, not when it is picked. In the cycle in which a message
+enters its line's head register (cycle 2 when the line is empty), its
+sequence is compared with E, E + 1 and C of its channel and with the sequence
+being retired in that cycle, and the flags are registered with the head. In
+cycle 3 the classifier picks among flags only. An apply on the channel in
+cycle 2 moves E to E + 1, and a retirement moves C, so the flags for both
+cases are already there. Any other change of the channel in cycle 2 (the
+first good frame, a snapshot start, a rewind or an expiry) holds both lines
+for one cycle while the flags are taken again, so the older head still goes
+first. Redo and drain entries are compared in the cycle in which they are
+picked. The order of the two heads is also decided a cycle early, for
+whichever pair of heads comes next.
+
 Jobs start again in the cycle after ``rollback_active`` falls. A job takes
 the validity of its instruments from the stale map as it stood at the start
 of its issue cycle and again when its mirror rows arrive, so a stale mark set
@@ -265,6 +279,113 @@ both are high.
      - every ladder of one job, written to the result RAM in one cycle
    * - ``kill``
      - the job met an uncorrectable error; no decision, no write
+
+Decision unit
+-------------
+
+``rft_dec`` compares the head of every job with the spread's buy and sell
+thresholds in the cycle the head arrives (cycle 12) and registers the
+candidates. The thresholds are already in a register by then. ``rft_syst``
+hands the issued spread (``issue_valid``, ``issue_spread``) to ``rft_dec``,
+which delays it to two cycles before the head, decodes it to a one-hot select
+and loads both thresholds of that spread in the cycle before the head. We do
+this because a 64-way select indexed by ``head.spread`` in front of the
+compares was the slowest path of the unit. The assertion
+``threshold_aligned`` checks that the head is exactly
+``RFT_JOB_READ_DELAY + RFT_MIRROR_LAT`` + 2 cycles (4 in the ratio build)
+after its issue. In the next cycle the candidates are numbered, buy first, and
+checked against the squash windows. When the decision queue is empty and
+nothing of higher priority waits, the first live candidate goes straight into
+the output register, so the beat is on ``m_axis_dec`` in cycle 14. Every
+other live candidate goes into the 16-entry decision queue, which counts
+decisions waiting in the output register as well and drops what does not fit.
+
+A bad end on line A or B opens that line's squash window with the frame's
+tag. While it is open, every candidate and queued decision whose tag for the
+line is the squash tag or a later one is killed. Queued decisions keep their
+place with a kill bit and are discarded when they reach the head of the queue.
+The window stays open for 16 cycles, which covers a job issued just before the
+bad end, and for as long as ``rollback_active`` is high.
+
+The decision queue keeps its head and tail pointers as one-hot rings. Every
+slot is compared with the squash tags in parallel, and the head's data, tags
+and kill state are picked with the one-hot head pointer, so the squash compare
+no longer follows a 16-way select and no pointer bit drives every slot.
+
+Retracts
+~~~~~~~~
+
+Each line has a retract queue of two entries that is bypassed when it is
+empty. With ``m_axis_dec_tready`` high, line A's retract enters the output
+register in the cycle of the bad end and line B's in the same cycle or the
+next, so the beat is on the port by cycle 4 after the ``tlast`` beat.
+
+Under back-pressure we only keep the retracts that order entry needs. For
+each line the unit holds the tag of the open frame, taken from the frame start,
+and a flag that is set when a decision carrying that tag enters the output
+register. At the bad end the flag tells whether a decision of the frame has
+been presented. Anything of the frame still in the decision queue or the
+candidate stage is squashed, so a frame without the flag needs no retract.
+
+.. list-table:: Retract at a bad end
+   :header-rows: 1
+
+   * - line's retract queue
+     - decision presented
+     - retract
+   * - empty, output register free
+     - either
+     - enters the output register at once
+   * - empty, output register held
+     - either
+     - waits in the queue
+   * - not empty
+     - yes
+     - waits in the queue
+   * - not empty
+     - no
+     - left out
+
+A decision enters the output register only when both retract queues are
+empty, and a line never has two tagged frames without a verdict, so at most
+one waiting retract of a line has a presented decision. With the one that may
+have found the queue empty, two entries are enough for any ``tready`` pattern.
+The derivation is in the interface specification under "Retracts under
+back-pressure". The assertion ``retract_bound`` checks that every push finds a
+free entry and that a retract without a presented decision only enters an
+empty queue, and ``end_of_open_frame`` checks that every bad end belongs to the
+frame whose tag the unit holds.
+
+Result rows and ladder reads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every ladder of a job is written to the result RAMs at the tail, and the
+row's version, ladder validity, tags and written flag are flops beside the
+RAMs. A read request waits in a two-entry buffer whose head is always the same
+register, and the request carries a one-hot select of its spread that is
+decoded when it is accepted. The RAM address and the row-state select
+therefore come straight from flops and no net drives all 64 rows.
+
+.. list-table:: Ladder read pipeline
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - r
+     - the head request reads the RAMs and its row state and spread
+       definition are registered
+   * - r + 1
+     - the stale map is read for the legs and listed spread of that
+       definition, and the response register is loaded
+   * - r + 2
+     - the response is on ``ladder_rsp``
+
+The stale map is sampled when the response register is loaded rather than
+when the RAM is read, which moves the spread-table and stale-map lookups into
+different cycles. Both lie between the request and the response, which is
+what "at the time of the read" in the interface specification allows. The
+pending notification is held the same way, as an index and a one-hot select
+that picks its version, validity and tags.
 
 Book memories
 -------------

@@ -15,6 +15,9 @@ count:
    * - ``dv/model``
      - the model against hand-worked cases of the specification and against
        random traffic whose books are known by construction
+   * - ``dv/unit/regs``
+     - the C register header ``sw/rft_regs.h`` against the register map that
+       ``rft_csr`` implements in both builds (see below)
    * - ``dv/unit/book``
      - the update pipeline, forwarding, SECDED, journal and rollback of
        ``rft_book`` against a behavioural book model in the testbench
@@ -28,10 +31,159 @@ count:
        timing-independent counter compared with the model at the end
    * - ``dv/tb_ratio`` (``dv/tests/cases/ratio.list``)
      - the same testbench on the ratio build, with crack and butterfly
-       spreads
+       spreads. ``fanout3``, ``fanout16`` and ``replay256`` run there with
+       signed ratios and third legs, so every acceptance figure is measured
+       on both builds, and each figure line names its build.
 
 Every run starts from random flop and RAM contents (Verilator
 ``--x-initial unique`` and ``+verilator+rand+reset+2``) with assertions on.
+The suites run side by side, and the two top-level lists are split into
+shards of one line in every ``nproc / 2`` that run at once from the same
+binary.
+
+Register header check
+---------------------
+
+``sw/rft_regs.h`` is written by hand, so ``dv/unit/regs`` checks it against
+the RTL both ways. A small C program (``header_map.c``) includes the header
+and prints every macro and enumerator as ``NAME 0xVALUE`` lines, with one line
+per instance of an indexed register (``RFT_SPREAD_CTRL(5) 0x000008a0``). The
+testbench ``tb_regs.sv`` prints the same names from the RTL, built once per
+build:
+
+- the register addresses, strides, ID value, counter indices, beat types and
+  directions of ``rft_pkg``, with the sizes from the build's configuration
+- the map that ``rft_csr`` really decodes, found by probing it over
+  AXI4-Lite. Every word of the 64 KiB space is written with ones and put back,
+  and each configuration field that moves is then mapped with a walking one,
+  which gives its register, shift and mask. The read side is found by full
+  read scans while one status input at a time is driven, with values that
+  appear nowhere else for the sequence view and stale map, and with counter
+  ``k`` pulsed ``k + 1`` times so that its value names it.
+- the reset values of the gap timeout and duration limit
+
+``compare.sh`` then checks that the header program uses every macro and
+enumerator of the header, that the testbench prints every ``RFT_REG_*``
+address of the package, and that the two sorted maps are identical. The
+probe also fails on a write that moves no known field and on a field whose
+bits are out of order. Each of these one-sided changes was made on a copy and
+failed the check, while the unchanged files pass:
+
+.. list-table:: Changes that the register check catches
+   :header-rows: 1
+
+   * - change
+     - failing check
+   * - ``RFT_SPREAD_STRIDE`` 0x20 to 0x24 in the header
+     - ``regs_map`` (380 lines differ)
+   * - ``RFT_THRESHOLD_QUANTITY_MASK`` narrowed in the header
+     - ``regs_map``
+   * - two counter indices swapped in the header
+     - ``regs_map``
+   * - a new macro in the header only
+     - ``regs_header_names``
+   * - two counter indices swapped in ``rft_pkg``
+     - ``regs_map``
+   * - a new ``RFT_REG_*`` address in ``rft_pkg`` only
+     - ``regs_package_names``
+   * - the channel group register moved in ``rft_csr``
+     - ``regs_map``
+   * - the instrument enable bit moved in ``rft_csr``
+     - ``regs_map``
+
+Coverage
+--------
+
+``make coverage`` runs every suite of ``make test`` with the same lists and
+checks, on Verilator builds with ``--coverage-line`` and ``--coverage-user``,
+so its verdict on the tests is that of ``make test``. Each top-level run and
+each unit testbench writes its own data file, and
+``scripts/coverage_report.py`` merges them per build. The calendar build takes
+``dv/tb``, the book testbench, the calendar array testbench and the calendar
+register check, and the ratio build takes ``dv/tb_ratio``, the ratio array
+testbench and the ratio register check. Instances of one module are merged,
+so a point counts as hit when any instance hit it in any run.
+
+Only files of the build's file list under ``rtl/`` are counted, because
+``dv/coverage.vlt`` turns line counting off for ``dv/``. A line point is a
+statement block, and a branch point is one arm of an ``if`` or ``case``. The
+target is 90% of line points and 90% of branch points in each build, and the
+report also gives the figures per unit (the folders of ``rtl/``) and writes
+every point not hit to ``build/coverage/uncovered-<build>.txt``. A point can
+be left out only by a line in ``dv/tests/cases/coverage_exclusions`` with its
+reason, and a line there that matches nothing fails the report.
+
+The cover points of the test plan are covergroups in
+``dv/tb/rft_tb_cover.svh``, sampled at the ports and at the counter increments
+that every unit sends to ``rft_csr``. The report reads their bins from the
+data files, since ``get_coverage()`` returns 0 in Verilator, and prints each
+bin not hit as a ``HOLE`` line. A hole does not fail ``make coverage``.
+
+.. list-table:: Cover points
+   :header-rows: 1
+
+   * - covergroup
+     - bins
+   * - ``cover_frames``
+     - a good frame, a bad frame, a header drop and a malformed frame on each
+       of lines A, B and the snapshot line
+   * - ``cover_events``
+     - every counted event of the classifier, book, recovery, array and
+       decision units: applied, shadow, duplicate, ahead, gap, expiry, queue
+       overflow per line, ECC corrected and uncorrected, integrity failure,
+       rollback, journal full, each snapshot outcome, snapshot with no room,
+       pool discard, window drop, job, one and several jobs coalesced in a
+       cycle, one and two decisions in a cycle, a dropped decision, retract
+       and notification
+   * - ``cover_output``
+     - each beat type on ``m_axis_dec``, crossed with whether it waited with
+       ``tready`` low
+   * - ``cover_direction_group``
+     - decisions to buy and to sell
+   * - ``cover_ladder``
+     - each of the eight ladder kinds read, crossed with the valid flag of the
+       response
+   * - ``cover_registers``
+     - writes and reads in every register region (block, sequence view,
+       counters, stale map, instruments, spreads, thresholds)
+
+Decisions and retracts
+----------------------
+
+The top-level testbench plays order entry. It cancels a received decision
+when a retract arrives with the decision's tag for that line and a first
+number at or before the decision's number, and the model cancels its own
+decisions with its own retracts. At the end of a test we match the live
+decisions one to one. For each spread and direction, every decision of the
+block must consume the next model decision of the same price and quantity,
+so a decision sent twice without a retract finds nothing left to match. The
+block can make fewer decisions than the model, because it coalesces jobs,
+drops decisions when its queue is full and loses a job to an uncorrectable
+error, so the check depends on its counters at the end.
+
+.. list-table:: Decision check
+   :header-rows: 1
+
+   * - block counters at the end
+     - check
+   * - no coalesced job, no dropped decision, no uncorrectable ECC error
+     - the block's list equals the model's
+   * - coalesced jobs or uncorrectable errors, no dropped decision
+     - every block decision matches in order, and the last one equals the
+       model's last whenever the model's latest job made that decision
+   * - dropped decisions
+     - every block decision matches in order
+
+A bad frame without a retract beat is accepted only in the case that the
+interface specification allows under "Retracts under back-pressure". No
+decision carrying its tag may have been presented since its frame started,
+and an older retract of the same line must have reached the port at or after
+the bad end. The retract counter must equal the retract beats seen.
+
+We checked the decision match on a copy of the RTL in which ``rft_dec`` sends
+its first decision a second time with a new number. ``startup``,
+``book_ops``, ``random 1``, ``fanout3`` and ``stress 1`` then fail with the
+one-to-one match and pass with the earlier check by value.
 
 Formal proofs
 -------------
@@ -155,21 +307,30 @@ later draw only adds rows.
 
 ``make mutants`` runs ``scripts/mutants_run.sh``. It copies ``rtl/`` and ``dv/``
 once, builds the unchanged copy and runs every test that the table names, and
-then, for each row, copies that snapshot to ``build/mutants/<id>/``, checks that
-the line still holds the old text, replaces it, builds only the suite of the
-row's test and runs that test. Top-level tests run the testbench binary with
-``+TEST`` and ``+SEED``. The unit suites run every test in one simulation, so
-the row's test is read from the log, and an assertion that stops the
-simulation before that test reports also counts against it. At most three
-mutants build at once, with two jobs each.
+for each row copies that snapshot to ``build/mutants/<id>/``, finds the line,
+replaces it, builds only the suite of the row's test and runs that test.
+Top-level tests run the testbench binary with ``+TEST`` and ``+SEED``. The
+unit suites run every test in one simulation, so the row's test is read from
+the log, and an assertion that stops the simulation before that test reports
+also counts against it. Rows and the unchanged builds share one slot per core, each building with one
+job, but no more slots than one per 3 GB of memory, because a top-level build
+peaks near 2.5 GB (``MUTANT_JOBS`` overrides the count).
+
+The line numbers are those of the commit named in the table. When a line no
+longer holds its old text, the script follows it through a diff against that
+commit, and failing that takes the nearest copy of the old text within 200
+lines. A row whose old text is gone is reported as ``line gone``, and one with
+two copies equally near as ``line ambiguous``. The row's printed line then
+gives both line numbers.
 
 A fault is killed when its test fails, which includes an assertion and the
-testbench's cycle watchdog. A build error, a line that has gone or a
-wall-clock time-out is never a kill, and a row whose test fails on the
-unchanged copy is not judged. The script prints one line per row and a final
-``N killed, N survived`` line, and it fails if a survivor is not waived or a
-row could not be judged. A survivor gets a new test or an equivalence proof
-(eqy or mcy). At most two may be waived, each with its reason in the table.
+testbench's cycle watchdog. A build error, a line that has gone, a wall-clock
+time-out or a crash with neither a failing check nor an assertion is never a
+kill, and a row whose test fails on the unchanged copy is not judged. The
+script prints one line per row and a final ``N killed, N survived`` line, and
+it fails if a survivor is not waived or a row could not be judged. A survivor
+gets a new test or an equivalence proof (eqy or mcy). At most two may be
+waived, each with its reason in the table.
 
 The last full run (``make mutants``) killed 24 faults, 10 of them through an
 assertion or the cycle watchdog, and left 5 survivors. One more is waived.
