@@ -1560,6 +1560,7 @@ module rft_tb_top;
 
   `include "rft_tb_tests.svh"
   `include "rft_tb_ratio_tests.svh"
+  `include "rft_tb_recovery_tests.svh"
   `include "rft_tb_cover.svh"
 
   initial begin
