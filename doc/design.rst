@@ -410,9 +410,10 @@ the line's highest message rate, with room left for frame-end markers.
 An accepted snapshot is written to every book copy at once, and the job
 (instrument and S) goes into a replay queue as deep as the instrument count.
 A snapshot for an instrument whose replay is queued or running is ignored,
-so the queue can never fill. Replays run one at a time from the queue head,
-walking the instrument's pool list. In the book a snapshot write takes a free
-slot ahead of a replay, so that a long replay never holds decisions back.
+so the queue can never fill. Replays run one at a time from the queue head.
+Each walks the instrument's pool list and then scans the journal, as
+described below. In the book a snapshot write takes a free slot ahead of a
+replay, so that a long replay never holds decisions back.
 
 A gap expiry on the channel or a stale request for the instrument cancels a
 replay. The running one is abandoned at once. A queued one is marked and
@@ -427,9 +428,9 @@ discard of a full pool is counted too, consumed entries included, except a
 slot that the sweep has already counted.
 
 For example, with four instruments that each have 256 buffered messages in the
-pool and whose snapshots arrive back to back, the first is valid about 280
-cycles after its snapshot, and each of the others waits for the replays ahead
-of it.
+pool and whose snapshots arrive back to back, the first is valid about 290
+cycles after its snapshot. Each of the others waits for the replays ahead of
+it, so the fourth takes more than three times as long.
 
 Kept snapshot sequences
 -----------------------
@@ -489,8 +490,9 @@ has ended) and raises F to C - 1.
 
 For example, with X stale and its entries 10 to 12 buffered in an open frame,
 a snapshot with S = 10 replays nothing from the pool. The scan then converts
-11 and 12 in place, and X turns valid once the conversion of 12 has landed. If the frame later ends bad, the back walk undoes 12 and 11 with their
-saved words and X goes stale again.
+11 and 12 in place, and X turns valid once the conversion of 12 has landed.
+If the frame later ends bad, the back walk undoes 12 and 11 with their saved
+words and X goes stale again.
 
 An integrity failure also marks its instrument stale, and the back walk
 reports every failed entry that it undoes (``unfail_valid``). ``rft_recov``
