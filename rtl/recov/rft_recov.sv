@@ -1,11 +1,9 @@
-// Recovery unit. It owns the stale map and reports every stale change, one
-// per cycle, from a bitmap of unreported changes. Snapshots are checked in
-// rft_recov_snap and decided here against the channel state, one after the
-// other, without waiting for replays. An accepted one is written to the books
-// at once and queued. The queue replays one instrument at a time, first from
-// its pool list and then from its buffered entries still in the journal,
-// which the book scans and converts in place. The instrument turns valid in
-// the cycle after the scan reports that it has passed the newest of them.
+// Recovery unit. It owns the stale map, decides every snapshot that
+// rft_recov_snap has checked against the channel state as soon as it comes,
+// writes accepted ones to the books and queues their replays. A replay walks
+// the instrument's pool list and then has the book convert its buffered
+// entries still in the journal, and the instrument turns valid once that scan
+// has passed the newest of them.
 module rft_recov
   import rft_pkg::*;
 #(
@@ -437,7 +435,8 @@ module rft_recov
     end
   end
 
-  // A set and a clear of one instrument in the same cycle leave it stale
+  // Every change is reported, one per cycle, from a bitmap of unreported ones.
+  // A set and a clear of one instrument in the same cycle leave it stale.
   assign stale_next = (stale_map & ~clear_mask) | set_mask;
 
   always_comb begin
