@@ -516,10 +516,35 @@ module rft_book_journal
   end
 
   // Entries per line and tag
-  logic [1:0][TAGS-1:0][COUNT_W-1:0] tag_count;
-  logic                              tag_out;
+  // A tag stays counted until the forward walk has passed its entries, so
+  // that a frame started during a rollback can never take the tag of an
+  // entry that the walk will still read. A redone entry keeps its count and
+  // its allocation during the walk adds none. The classifier loads a redo in
+  // the cycle after its handshake if it is journaled again, so a redo that
+  // is not there by then has become a drop or an ahead and is taken off.
+  logic [          1:0][TAGS-1:0][COUNT_W-1:0] tag_count;
+  logic                                        tag_in;
+  logic                                        tag_out;
+  logic                                        redo_sent;
+  logic                                        redo_lost;
+  logic                                        redo_sent_line;
+  logic [RFT_TAG_W-1:0]                        redo_sent_tag;
 
-  assign tag_out = retire_now || (state == WALK_BACK && pop);
+  assign tag_in = alloc_valid && !(state inside {WALK_FORWARD, WALK_FINISH});
+  assign tag_out = retire_now || (state == WALK_FORWARD && pop && front_dropped);
+  assign redo_lost = redo_sent && !cls_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      redo_sent <= 1'b0;
+      redo_sent_line <= 1'b0;
+      redo_sent_tag <= '0;
+    end else begin
+      redo_sent <= redo_valid && redo_ready;
+      redo_sent_line <= front_entry.cls.line;
+      redo_sent_tag <= front_entry.cls.tag;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -527,10 +552,11 @@ module rft_book_journal
     end else begin
       for (int unsigned line = 0; line < 2; line++) begin
         for (int unsigned t = 0; t < TAGS; t++) begin
-          tag_count[line][t] <= tag_count[line][t] + COUNT_W'(alloc_valid &&
-              alloc_line == 1'(line) && tag_index(alloc_tag) == t[CFG.tag_width-1:0]) -
-              COUNT_W'(tag_out && front_entry.cls.line == 1'(line) &&
-                       tag_index(front_entry.cls.tag) == t[CFG.tag_width-1:0]);
+          tag_count[line][t] <= tag_count[line][t] + COUNT_W'(tag_in &&
+              alloc_line == 1'(line) && tag_index(alloc_tag) == t[CFG.tag_width-1:0]) - COUNT_W
+              '(tag_out && front_entry.cls.line == 1'(line) && tag_index(front_entry.cls.tag) ==
+                t[CFG.tag_width-1:0]) - COUNT_W'(redo_lost && redo_sent_line == 1'(line) &&
+                                                 tag_index(redo_sent_tag) == t[CFG.tag_width-1:0]);
         end
       end
     end
