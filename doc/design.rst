@@ -253,7 +253,8 @@ both are high.
      - a frame start whose tag still has entries in the journal raises
        ``line_hold`` for its line. ``rft_arb`` then takes nothing from that
        line until the old entries have left, and the tag's old verdict is
-       kept until then
+       kept until then. During a rollback an entry counts until the forward
+       walk has passed it, and a redone entry counts throughout
 
 .. list-table:: ``rft_recov``
    :header-rows: 1
