@@ -1,11 +1,9 @@
 // Line arbitration and per-channel sequencing. Messages from lines A and B
 // wait in one queue per line, stamped with their arrival cycle, and the older
-// head goes first (A on a tie) after the redo and drain streams. Each head is
-// compared with its channel's E and C while it is loaded, one cycle before it
-// can be classified, and the classifier corrects those compares for the one
-// update that may have come in between. With nothing older waiting a message
-// leaves on cls two cycles after it was on the line. E, C, F, R and the gap
-// timers live in rft_arb_channels.
+// head goes first (A on a tie) after the redo and drain streams. A head is
+// compared with its channel's E and C as it loads, so the classifier of the
+// next cycle only picks among flags and a message leaves on cls two cycles
+// after it was on the line. E, C, F, R and the gap timers live in rft_arb_channels.
 module rft_arb
   import rft_pkg::*;
 #(
@@ -277,7 +275,7 @@ module rft_arb
         head_dead_mark[line] <= dead_next[line][arrival[line].msg.tag[TAG_W-1:0]];
       end else begin
         head_flags[line] <= held_flags;
-        head_dead_mark[line] <= dead_next[line][head[line].msg.tag[TAG_W-1:0]];
+        head_dead_mark[line] <= head_dead[line];
       end
     end
   end
@@ -429,8 +427,13 @@ module rft_arb
   assign take = load && (pick != '0) && !blocked;
   assign redo_ready = load && pick[SOURCE_REDO];
   assign drain_ready = load && pick[SOURCE_DRAIN] && !blocked;
-  assign head_used[0] = head_dead[0] || (load && pick[SOURCE_A] && !blocked);
-  assign head_used[1] = head_dead[1] || (load && pick[SOURCE_B] && !blocked);
+  // A head killed by a verdict of this cycle is popped in the next, so that
+  // the verdict compare stays off the head register enables. A marked head
+  // never stays, so a held head only needs the verdicts of its own cycle.
+  assign head_used[0] = (head_valid[0] && head_dead_mark[0]) ||
+      (load && pick[SOURCE_A] && !blocked);
+  assign head_used[1] = (head_valid[1] && head_dead_mark[1]) ||
+      (load && pick[SOURCE_B] && !blocked);
 
   // Classifier
   logic [RFT_CHANNEL_W-1:0] pick_channel;

@@ -34,14 +34,23 @@ module rft_arb_queue #(
   assign do_push = push && !full;
   assign do_read = used != '0 && (!out_valid || out_ready);
 
+  // Next pointers as an explicit carry, so that synthesis cannot fold the late
+  // push and read selects into the adders
+  function automatic logic [PTR_W-1:0] plus_one(input logic [PTR_W-1:0] value);
+    logic [PTR_W-1:0] carry;
+    carry[0] = 1'b1;
+    for (int i = 1; i < PTR_W; i++) carry[i] = carry[i-1] && value[i-1];
+    return value ^ carry;
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_ptr <= '0;
       read_ptr  <= '0;
       out_valid <= 1'b0;
     end else begin
-      if (do_push) write_ptr <= write_ptr + 1'b1;
-      if (do_read) read_ptr <= read_ptr + 1'b1;
+      if (do_push) write_ptr <= plus_one(write_ptr);
+      if (do_read) read_ptr <= plus_one(read_ptr);
       if (do_read) out_valid <= 1'b1;
       else if (out_ready) out_valid <= 1'b0;
     end
