@@ -123,6 +123,29 @@ then dropped. When the kill and the real end meet in one cycle, only the bad
 end goes out. The kill's rollback walks the whole journal, which takes about
 twice ``journal_depth`` cycles while the lines queue up.
 
+Register access
+---------------
+
+The register map is split into banks so that no address, data or strobe bit
+drives the whole file. The general block (0x0000 to 0x00FF), the sequence,
+counter and stale blocks each form one bank, and the instrument, spread and
+threshold tables are split into banks of 128, 32 and 8 entries. Each bank
+has its own copy of the access, loaded only when the access falls in it.
+
+A write goes ahead once its address and data have both arrived and no write
+response is pending, and ``bvalid`` rises in the next cycle. In that cycle
+the address, data and strobes wait in the stage register of the bank being
+written, and the addressed register takes the strobed bytes at the end of
+the cycle. A read issued after the write response therefore always returns
+the new value.
+
+A read is answered three cycles after its address handshake. In the first
+cycle after the handshake each bank picks the addressed word from its own
+copy of the address, in the second the word of the addressed bank is
+chosen, and in the third ``rvalid`` is high. Counters and status are
+sampled in the first of these cycles. A read of ``TOB_PRICE`` or ``TOB_QUANTITY`` asks ``rft_book`` for
+level 0 instead and is answered when the level returns.
+
 Why jobs need no forwarding
 ---------------------------
 

@@ -1,7 +1,9 @@
-// Register file on AXI4-Lite: the run-time configuration in regs, the event counters
-// and the status views. One write and one read are handled at a time. A read decodes
-// its address in the cycle after the address handshake and answers in the next; a read
-// of the top-of-book registers asks rft_book and answers when the level comes back.
+// Register file on AXI4-Lite with the run-time configuration in regs, the event
+// counters and the status views, handling one write and one read at a time. A write
+// waits a cycle in its bank's stage register and each register takes the strobed
+// bytes over its own value. A read picks a word per bank in the cycle after the
+// address handshake and the bank in the next, so rvalid rises three cycles after the
+// handshake, and a top-of-book read asks rft_book instead.
 module rft_csr
   import rft_pkg::*;
 #(
@@ -85,12 +87,42 @@ module rft_csr
   localparam logic [2:0] THRESHOLD_MIN = 3'd3;
   localparam logic [2:0] THRESHOLD_MAX = 3'd4;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     READ_IDLE,
-    READ_DECODE,
+    READ_SELECT,
+    READ_MERGE,
     READ_TOB,
     READ_RESPOND
   } read_state_e;
+
+  // Read banks: general, sequence, counter and stale blocks, then the
+  // instrument, spread and threshold tables in banks of 128, 32 and 8 entries
+  localparam int unsigned BANK_GENERAL = 0;
+  localparam int unsigned BANK_SEQ = 1;
+  localparam int unsigned BANK_COUNTER = 2;
+  localparam int unsigned BANK_STALE = 3;
+  localparam int unsigned BANK_INSTRUMENT = 4;
+  localparam int unsigned BANK_SPREAD = 6;
+  localparam int unsigned BANK_THRESHOLD = 8;
+  localparam int unsigned READ_BANKS = 16;
+  localparam int unsigned INSTRUMENT_BANK = 128;
+  localparam int unsigned SPREAD_BANK = 32;
+  localparam int unsigned THRESHOLD_BANK = 8;
+
+  // Write banks: the general block, then the instrument, spread and threshold
+  // tables in the same banks as for reads
+  localparam int unsigned WRITE_GENERAL = 0;
+  localparam int unsigned WRITE_INSTRUMENT = 1;
+  localparam int unsigned WRITE_SPREAD = 3;
+  localparam int unsigned WRITE_THRESHOLD = 5;
+  localparam int unsigned WRITE_BANKS = 13;
+
+  typedef struct packed {
+    logic        valid;
+    logic [9:2]  address;
+    logic [31:0] data;
+    logic [3:0]  strobe;
+  } write_stage_t;
 
   // Storage
   logic                                                active;
@@ -116,16 +148,42 @@ module rft_csr
   logic           [           15:2]                    aw_addr;
   logic                                                w_held;
   logic           [           31:0]                    w_data;
-  logic           [           31:0]                    w_mask;
+  logic           [            3:0]                    w_strobe;
   logic                                                write_go;
-  logic           [           15:0]                    write_address;
-  logic           [           31:0]                    write_new;
+  write_stage_t   [WRITE_BANKS-1:0]                    write_stage;
 
   // Read channel
   read_state_e                                         read_state;
   logic           [           15:0]                    read_address;
-  logic           [           31:0]                    read_data;
+  logic           [ READ_BANKS-1:0]                    read_hit;
+  logic           [ READ_BANKS-1:0][              9:2] read_bank_address;
+  logic           [ READ_BANKS-1:0][             31:0] read_bank_value;
+  logic           [ READ_BANKS-1:0][             31:0] bank_value;
   logic                                                read_is_tob;
+
+  function automatic logic [3:0] write_bank_of(input logic [15:8] address);
+    if (address[15:12] == 4'h1) return 4'(WRITE_THRESHOLD) + 4'(address[11:9]);
+    if (address[15:11] == 5'h01) return 4'(WRITE_SPREAD) + 4'(address[10]);
+    if (address[15:10] == 6'h01) return 4'(WRITE_INSTRUMENT) + 4'(address[9]);
+    if (address[15:8] == 8'h00) return 4'(WRITE_GENERAL);
+    return 4'(WRITE_BANKS);
+  endfunction
+
+  function automatic logic [4:0] read_bank_of(input logic [15:8] address);
+    if (address[15:12] == 4'h1) return 5'(BANK_THRESHOLD) + 5'(address[11:9]);
+    if (address[15:11] == 5'h01) return 5'(BANK_SPREAD) + 5'(address[10]);
+    if (address[15:10] == 6'h01) return 5'(BANK_INSTRUMENT) + 5'(address[9]);
+    if (address[15:10] == 6'h00) return 5'(address[9:8]);
+    return 5'(READ_BANKS);
+  endfunction
+
+  // The strobed bytes of data over the register's own value
+  function automatic logic [31:0] merge(input logic [31:0] current, input logic [31:0] data,
+                                        input logic [3:0] strobe);
+    logic [31:0] merged;
+    for (int b = 0; b < 4; b++) merged[b*8+:8] = strobe[b] ? data[b*8+:8] : current[b*8+:8];
+    return merged;
+  endfunction
 
   // Handshakes
   assign s_axil_awready = active && !aw_held;
@@ -134,7 +192,6 @@ module rft_csr
   assign s_axil_bresp   = RESP_OKAY;
   assign s_axil_rresp   = RESP_OKAY;
   assign write_go       = aw_held && w_held && !s_axil_bvalid;
-  assign write_address  = {aw_addr, 2'b00};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) active <= 1'b0;
@@ -159,102 +216,33 @@ module rft_csr
   always_ff @(posedge clk) begin
     if (s_axil_awvalid && s_axil_awready) aw_addr <= s_axil_awaddr[15:2];
     if (s_axil_wvalid && s_axil_wready) begin
-      w_data <= s_axil_wdata;
-      for (int b = 0; b < 4; b++) w_mask[b*8+:8] <= {8{s_axil_wstrb[b]}};
+      w_data   <= s_axil_wdata;
+      w_strobe <= s_axil_wstrb;
     end
   end
 
-  // Register contents as read, used by the read port and to merge partial writes
-  function automatic logic [31:0] register_value(input logic [15:0] address);
-    logic        [31:0] value;
-    logic        [ 1:0] channel;
-    logic               direction;
-    int unsigned        index;
-    value = '0;
-    channel = address[5:4];
-    direction = address[5];
-    case (address[15:8])
-      8'h00: begin
-        case (address[7:0])
-          RFT_REG_ID[7:0]: value = RFT_ID_VALUE;
-          RFT_REG_BUILD[7:0]: value = {23'b0, CFG.ratio_build, 4'b0, 4'(CFG.legs)};
-          RFT_REG_CONTROL[7:0]: value = 32'(decisions_enable);
-          RFT_REG_STATUS[7:0]: value = 32'(rollback_active);
-          RFT_REG_GAP_TIMEOUT[7:0]: value = gap_timeout;
-          RFT_REG_DURATION_LIMIT[7:0]: value = 32'(duration_limit);
-          RFT_REG_TOB_SELECT[7:0]: value = 32'({tob_side, tob_instrument});
-          default: begin
-            if ((address[7:6] == 2'd1) && (32'(channel) < CHANNELS)) begin
-              case (address[3:2])
-                CHANNEL_CTRL: value = 32'(channel_enable[channel]);
-                CHANNEL_PORTS: value = channel_ports[channel];
-                CHANNEL_GROUP: value = channel_group[channel];
-                default: ;
-              endcase
-            end
-          end
-        endcase
-      end
-      8'h01: begin
-        if ((address[7:6] == 2'd0) && (32'(channel) < CHANNELS)) begin
-          case (address[3:2])
-            2'd0: value = channel_state[channel].expected;
-            2'd1: value = channel_state[channel].commit;
-            2'd2: value = channel_state[channel].floor;
-            default: value = channel_state[channel].rewind_floor;
-          endcase
+  // Write stage
+  // Only the bank that is written loads its copy, so the data, strobe and
+  // address bits of one copy fan out to that bank's registers only.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_stage <= '0;
+    end else begin
+      for (int b = 0; b < WRITE_BANKS; b++) begin
+        write_stage[b].valid <= write_go && (write_bank_of(aw_addr[15:8]) == 4'(b));
+        if (write_go && (write_bank_of(aw_addr[15:8]) == 4'(b))) begin
+          write_stage[b].address <= aw_addr[9:2];
+          write_stage[b].data <= w_data;
+          write_stage[b].strobe <= w_strobe;
         end
       end
-      8'h02: begin
-        if (32'(address[7:2]) < COUNTERS) value = counter[address[7:2]];
-      end
-      8'h03: begin
-        if (address[7:5] == 3'd0) begin
-          value = stale[address[4:2]*32+:32];
-        end else if (address[7:0] == RFT_REG_CHANNEL_STATE[7:0]) begin
-          for (int c = 0; c < CHANNELS; c++) begin
-            value[c]   = channel_state[c].started;
-            value[4+c] = channel_state[c].gap_running;
-          end
-        end
-      end
-      default: begin
-        if (address[15:10] == 6'h01) begin
-          index = 32'(address[9:2]);
-          if (index < INSTRUMENTS) begin
-            value[8] = inst_enable[index];
-            value[RFT_CHANNEL_W-1:0] = inst_channel[index];
-          end
-        end else if (address[15:11] == 5'h01) begin
-          index = 32'(address[10:5]);
-          if (index < SPREADS) begin
-            case (address[4:2])
-              SPREAD_CTRL: value = 32'(spread_ctrl[index]);
-              SPREAD_LEGS: value = spread_legs[index];
-              SPREAD_RATIOS: value = 32'(spread_ratios[index]);
-              default: ;
-            endcase
-          end
-        end else if (address[15:12] == 4'h1) begin
-          index = 32'(address[11:6]);
-          if (index < SPREADS) begin
-            case (address[4:2])
-              THRESHOLD_CTRL: value = 32'(thresholds[index][direction].enable);
-              THRESHOLD_LIMIT_LO: value = thresholds[index][direction].limit[31:0];
-              THRESHOLD_LIMIT_HI: value = 32'(thresholds[index][direction].limit[35:32]);
-              THRESHOLD_MIN: value = 32'(thresholds[index][direction].min_quantity);
-              THRESHOLD_MAX: value = 32'(thresholds[index][direction].max_quantity);
-              default: ;
-            endcase
-          end
-        end
-      end
-    endcase
-    return value;
-  endfunction
+    end
+  end
 
-  // Writes merge the strobed bytes into the current contents
-  assign write_new = (register_value(write_address) & ~w_mask) | (w_data & w_mask);
+  // General registers and channels
+  write_stage_t general;
+
+  assign general = write_stage[WRITE_GENERAL];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -263,14 +251,20 @@ module rft_csr
       duration_limit <= DURATION_LIMIT_RESET;
       tob_instrument <= '0;
       tob_side <= 1'b0;
-    end else if (write_go) begin
-      case (write_address)
-        RFT_REG_CONTROL: decisions_enable <= write_new[0];
-        RFT_REG_GAP_TIMEOUT: gap_timeout <= write_new;
-        RFT_REG_DURATION_LIMIT: duration_limit <= write_new[15:0];
+    end else if (general.valid) begin
+      case ({
+        8'h00, general.address[7:2], 2'b00
+      })
+        RFT_REG_CONTROL: begin
+          if (general.strobe[0]) decisions_enable <= general.data[0];
+        end
+        RFT_REG_GAP_TIMEOUT: gap_timeout <= merge(gap_timeout, general.data, general.strobe);
+        RFT_REG_DURATION_LIMIT: begin
+          duration_limit <= 16'(merge(32'(duration_limit), general.data, general.strobe));
+        end
         RFT_REG_TOB_SELECT: begin
-          tob_instrument <= write_new[RFT_INST_W-1:0];
-          tob_side <= write_new[8];
+          {tob_side, tob_instrument} <=
+              9'(merge(32'({tob_side, tob_instrument}), general.data, general.strobe));
         end
         default: ;
       endcase
@@ -283,13 +277,19 @@ module rft_csr
       channel_enable <= '0;
       channel_ports  <= '0;
       channel_group  <= '0;
-    end else if (write_go && (write_address[15:6] == 10'h001)) begin
+    end else if (general.valid && (general.address[7:6] == 2'd1)) begin
       for (int c = 0; c < CHANNELS; c++) begin
-        if (write_address[5:4] == 2'(c)) begin
-          case (write_address[3:2])
-            CHANNEL_CTRL: channel_enable[c] <= write_new[0];
-            CHANNEL_PORTS: channel_ports[c] <= write_new;
-            CHANNEL_GROUP: channel_group[c] <= write_new;
+        if (general.address[5:4] == 2'(c)) begin
+          case (general.address[3:2])
+            CHANNEL_CTRL: begin
+              if (general.strobe[0]) channel_enable[c] <= general.data[0];
+            end
+            CHANNEL_PORTS: begin
+              channel_ports[c] <= merge(channel_ports[c], general.data, general.strobe);
+            end
+            CHANNEL_GROUP: begin
+              channel_group[c] <= merge(channel_group[c], general.data, general.strobe);
+            end
             default: ;
           endcase
         end
@@ -302,11 +302,13 @@ module rft_csr
     if (!rst_n) begin
       inst_enable  <= '0;
       inst_channel <= '0;
-    end else if (write_go && (write_address[15:10] == 6'h01)) begin
+    end else begin
       for (int i = 0; i < INSTRUMENTS; i++) begin
-        if (write_address[9:2] == 8'(i)) begin
-          inst_enable[i]  <= write_new[8];
-          inst_channel[i] <= write_new[RFT_CHANNEL_W-1:0];
+        write_stage_t stage;
+        stage = write_stage[WRITE_INSTRUMENT+i/INSTRUMENT_BANK];
+        if (stage.valid && (stage.address[8:2] == 7'(i % INSTRUMENT_BANK))) begin
+          if (stage.strobe[1]) inst_enable[i] <= stage.data[8];
+          if (stage.strobe[0]) inst_channel[i] <= stage.data[RFT_CHANNEL_W-1:0];
         end
       end
     end
@@ -318,13 +320,20 @@ module rft_csr
       spread_ctrl   <= '0;
       spread_legs   <= '0;
       spread_ratios <= '0;
-    end else if (write_go && (write_address[15:11] == 5'h01)) begin
+    end else begin
       for (int s = 0; s < SPREADS; s++) begin
-        if (write_address[10:5] == 6'(s)) begin
-          case (write_address[4:2])
-            SPREAD_CTRL: spread_ctrl[s] <= write_new[1:0];
-            SPREAD_LEGS: spread_legs[s] <= write_new;
-            SPREAD_RATIOS: spread_ratios[s] <= write_new[10:0] & 11'h777;
+        write_stage_t stage;
+        stage = write_stage[WRITE_SPREAD+s/SPREAD_BANK];
+        if (stage.valid && (stage.address[9:5] == 5'(s % SPREAD_BANK))) begin
+          case (stage.address[4:2])
+            SPREAD_CTRL: begin
+              if (stage.strobe[0]) spread_ctrl[s] <= stage.data[1:0];
+            end
+            SPREAD_LEGS: spread_legs[s] <= merge(spread_legs[s], stage.data, stage.strobe);
+            SPREAD_RATIOS: begin
+              spread_ratios[s] <= 11'(merge(32'(spread_ratios[s]), stage.data, stage.strobe)) &
+                  11'h777;
+            end
             default: ;
           endcase
         end
@@ -336,16 +345,32 @@ module rft_csr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int s = 0; s < SPREADS; s++) thresholds[s] <= '0;
-    end else if (write_go && (write_address[15:12] == 4'h1)) begin
+    end else begin
       for (int s = 0; s < SPREADS; s++) begin
         for (int d = 0; d < 2; d++) begin
-          if ((write_address[11:6] == 6'(s)) && (write_address[5] == 1'(d))) begin
-            case (write_address[4:2])
-              THRESHOLD_CTRL: thresholds[s][d].enable <= write_new[0];
-              THRESHOLD_LIMIT_LO: thresholds[s][d].limit[31:0] <= write_new;
-              THRESHOLD_LIMIT_HI: thresholds[s][d].limit[35:32] <= write_new[3:0];
-              THRESHOLD_MIN: thresholds[s][d].min_quantity <= write_new[RFT_DEC_QTY_W-1:0];
-              THRESHOLD_MAX: thresholds[s][d].max_quantity <= write_new[RFT_DEC_QTY_W-1:0];
+          write_stage_t stage;
+          stage = write_stage[WRITE_THRESHOLD+s/THRESHOLD_BANK];
+          if (stage.valid && (stage.address[8:6] == 3'(s % THRESHOLD_BANK)) &&
+              (stage.address[5] == 1'(d))) begin
+            case (stage.address[4:2])
+              THRESHOLD_CTRL: begin
+                if (stage.strobe[0]) thresholds[s][d].enable <= stage.data[0];
+              end
+              THRESHOLD_LIMIT_LO: begin
+                thresholds[s][d].limit[31:0] <=
+                    merge(thresholds[s][d].limit[31:0], stage.data, stage.strobe);
+              end
+              THRESHOLD_LIMIT_HI: begin
+                if (stage.strobe[0]) thresholds[s][d].limit[35:32] <= stage.data[3:0];
+              end
+              THRESHOLD_MIN: begin
+                thresholds[s][d].min_quantity <= RFT_DEC_QTY_W
+                    '(merge(32'(thresholds[s][d].min_quantity), stage.data, stage.strobe));
+              end
+              THRESHOLD_MAX: begin
+                thresholds[s][d].max_quantity <= RFT_DEC_QTY_W
+                    '(merge(32'(thresholds[s][d].max_quantity), stage.data, stage.strobe));
+              end
               default: ;
             endcase
           end
@@ -448,12 +473,141 @@ module rft_csr
     end
   end
 
-  // Read decode
-  assign read_is_tob = (read_address == RFT_REG_TOB_PRICE) ||
-      (read_address == RFT_REG_TOB_QUANTITY);
-  assign read_data = register_value(read_address);
+  // Read, first stage
+  // The large tables are split into banks. Each bank has its own copy of the
+  // read address, loaded only when the read falls in it, and picks its word
+  // into read_bank_value, so that no address bit drives the whole file.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_hit <= '0;
+      read_bank_address <= '0;
+    end else if (s_axil_arvalid && s_axil_arready) begin
+      for (int b = 0; b < READ_BANKS; b++) begin
+        read_hit[b] <= read_bank_of(s_axil_araddr[15:8]) == 5'(b);
+        if (read_bank_of(s_axil_araddr[15:8]) == 5'(b)) begin
+          read_bank_address[b] <= s_axil_araddr[9:2];
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < READ_BANKS; b++) begin : g_read_bank
+    // A bank decodes only the address bits inside its own block
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [9:0] address;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign address = {read_bank_address[b], 2'b00};
+
+    if (b == BANK_GENERAL) begin : g_general
+      always_comb begin
+        logic [1:0] channel;
+        channel = address[5:4];
+        bank_value[b] = '0;
+        case (address[7:0])
+          RFT_REG_ID[7:0]: bank_value[b] = RFT_ID_VALUE;
+          RFT_REG_BUILD[7:0]: bank_value[b] = {23'b0, CFG.ratio_build, 4'b0, 4'(CFG.legs)};
+          RFT_REG_CONTROL[7:0]: bank_value[b] = 32'(decisions_enable);
+          RFT_REG_STATUS[7:0]: bank_value[b] = 32'(rollback_active);
+          RFT_REG_GAP_TIMEOUT[7:0]: bank_value[b] = gap_timeout;
+          RFT_REG_DURATION_LIMIT[7:0]: bank_value[b] = 32'(duration_limit);
+          RFT_REG_TOB_SELECT[7:0]: bank_value[b] = 32'({tob_side, tob_instrument});
+          default: begin
+            if ((address[7:6] == 2'd1) && (32'(channel) < CHANNELS)) begin
+              case (address[3:2])
+                CHANNEL_CTRL: bank_value[b] = 32'(channel_enable[channel]);
+                CHANNEL_PORTS: bank_value[b] = channel_ports[channel];
+                CHANNEL_GROUP: bank_value[b] = channel_group[channel];
+                default: ;
+              endcase
+            end
+          end
+        endcase
+      end
+    end else if (b == BANK_SEQ) begin : g_seq
+      always_comb begin
+        logic [1:0] channel;
+        channel = address[5:4];
+        bank_value[b] = '0;
+        if ((address[7:6] == 2'd0) && (32'(channel) < CHANNELS)) begin
+          case (address[3:2])
+            2'd0: bank_value[b] = channel_state[channel].expected;
+            2'd1: bank_value[b] = channel_state[channel].commit;
+            2'd2: bank_value[b] = channel_state[channel].floor;
+            default: bank_value[b] = channel_state[channel].rewind_floor;
+          endcase
+        end
+      end
+    end else if (b == BANK_COUNTER) begin : g_counter
+      always_comb begin
+        bank_value[b] = '0;
+        if (32'(address[7:2]) < COUNTERS) bank_value[b] = counter[address[7:2]];
+      end
+    end else if (b == BANK_STALE) begin : g_stale
+      always_comb begin
+        bank_value[b] = '0;
+        if (address[7:5] == 3'd0) begin
+          bank_value[b] = stale[address[4:2]*32+:32];
+        end else if (address[7:0] == RFT_REG_CHANNEL_STATE[7:0]) begin
+          for (int c = 0; c < CHANNELS; c++) begin
+            bank_value[b][c]   = channel_state[c].started;
+            bank_value[b][4+c] = channel_state[c].gap_running;
+          end
+        end
+      end
+    end else if (b < BANK_SPREAD) begin : g_instrument
+      always_comb begin
+        int unsigned index;
+        bank_value[b] = '0;
+        index = (b - BANK_INSTRUMENT) * INSTRUMENT_BANK + 32'(address[8:2]);
+        if (index < INSTRUMENTS) begin
+          bank_value[b][8] = inst_enable[index];
+          bank_value[b][RFT_CHANNEL_W-1:0] = inst_channel[index];
+        end
+      end
+    end else if (b < BANK_THRESHOLD) begin : g_spread
+      always_comb begin
+        int unsigned index;
+        bank_value[b] = '0;
+        index = (b - BANK_SPREAD) * SPREAD_BANK + 32'(address[9:5]);
+        if (index < SPREADS) begin
+          case (address[4:2])
+            SPREAD_CTRL: bank_value[b] = 32'(spread_ctrl[index]);
+            SPREAD_LEGS: bank_value[b] = spread_legs[index];
+            SPREAD_RATIOS: bank_value[b] = 32'(spread_ratios[index]);
+            default: ;
+          endcase
+        end
+      end
+    end else begin : g_threshold
+      always_comb begin
+        int unsigned index;
+        logic        direction;
+        bank_value[b] = '0;
+        index = (b - BANK_THRESHOLD) * THRESHOLD_BANK + 32'(address[8:6]);
+        direction = address[5];
+        if (index < SPREADS) begin
+          case (address[4:2])
+            THRESHOLD_CTRL: bank_value[b] = 32'(thresholds[index][direction].enable);
+            THRESHOLD_LIMIT_LO: bank_value[b] = thresholds[index][direction].limit[31:0];
+            THRESHOLD_LIMIT_HI: bank_value[b] = 32'(thresholds[index][direction].limit[35:32]);
+            THRESHOLD_MIN: bank_value[b] = 32'(thresholds[index][direction].min_quantity);
+            THRESHOLD_MAX: bank_value[b] = 32'(thresholds[index][direction].max_quantity);
+            default: ;
+          endcase
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_state == READ_SELECT) read_bank_value <= bank_value;
+  end
 
   // Read sequence
+  assign read_is_tob = (read_address == RFT_REG_TOB_PRICE) ||
+      (read_address == RFT_REG_TOB_QUANTITY);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_state <= READ_IDLE;
@@ -467,18 +621,24 @@ module rft_csr
         READ_IDLE: begin
           if (s_axil_arvalid && s_axil_arready) begin
             read_address <= {s_axil_araddr[15:2], 2'b00};
-            read_state   <= READ_DECODE;
+            read_state   <= READ_SELECT;
           end
         end
-        READ_DECODE: begin
+        READ_SELECT: begin
           if (read_is_tob) begin
             tob_req_valid <= 1'b1;
             read_state <= READ_TOB;
           end else begin
-            s_axil_rdata <= read_data;
-            s_axil_rvalid <= 1'b1;
-            read_state <= READ_RESPOND;
+            read_state <= READ_MERGE;
           end
+        end
+        READ_MERGE: begin
+          s_axil_rdata <= '0;
+          for (int b = 0; b < READ_BANKS; b++) begin
+            if (read_hit[b]) s_axil_rdata <= read_bank_value[b];
+          end
+          s_axil_rvalid <= 1'b1;
+          read_state <= READ_RESPOND;
         end
         READ_TOB: begin
           if (tob_rsp_valid) begin
