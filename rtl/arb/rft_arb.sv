@@ -420,20 +420,26 @@ module rft_arb
   end
 
   // A line or window message that the journal has no room for stays where it is
-  // while the book rolls back the oldest frame, and is classified again afterwards
-  assign blocked = !journal_room && !pick[SOURCE_REDO] &&
-      ((pick & (source_apply | source_shadow)) != '0);
+  // while the book rolls back the oldest frame, and is classified again afterwards.
+  // Each source is blocked on its own class, so that the redo and drain compares
+  // stay out of the head register enables.
+  logic [SOURCES-1:0] source_blocked;
+
+  assign source_blocked = journal_room ? '0 :
+      ((source_apply | source_shadow) & ~(SOURCES'(1) << SOURCE_REDO));
+  assign blocked = (pick & source_blocked) != '0;
   assign journal_wait = blocked;
   assign take = load && (pick != '0) && !blocked;
   assign redo_ready = load && pick[SOURCE_REDO];
-  assign drain_ready = load && pick[SOURCE_DRAIN] && !blocked;
+  assign drain_ready = load && pick[SOURCE_DRAIN] && !source_blocked[SOURCE_DRAIN];
+
   // A head killed by a verdict of this cycle is popped in the next, so that
   // the verdict compare stays off the head register enables. A marked head
   // never stays, so a held head only needs the verdicts of its own cycle.
   assign head_used[0] = (head_valid[0] && head_dead_mark[0]) ||
-      (load && pick[SOURCE_A] && !blocked);
+      (load && pick[SOURCE_A] && !source_blocked[SOURCE_A]);
   assign head_used[1] = (head_valid[1] && head_dead_mark[1]) ||
-      (load && pick[SOURCE_B] && !blocked);
+      (load && pick[SOURCE_B] && !source_blocked[SOURCE_B]);
 
   // Classifier
   logic [RFT_CHANNEL_W-1:0] pick_channel;
