@@ -241,14 +241,32 @@ module rft_arb
         .out_data(queue_out[line])
     );
 
-    assign arrival_flags = compare_head(
-        arrival[line].msg.msg.seq[SEQ_W-1:0],
-        arrival[line].msg.channel,
+    // The queue output and the line are compared apart and the flags chosen
+    // after, because the choice fans out to the whole head register
+    head_flags_t queued_flags;
+    head_flags_t line_flags;
+    logic        arrival_dead;
+
+    assign queued_flags = compare_head(
+        queue_out[line].msg.msg.seq[SEQ_W-1:0],
+        queue_out[line].msg.channel,
         expected,
         commit,
         started,
         retire.seq[SEQ_W-1:0]
     );
+    assign line_flags = compare_head(
+        line_msg[line].msg.seq[SEQ_W-1:0],
+        line_msg[line].channel,
+        expected,
+        commit,
+        started,
+        retire.seq[SEQ_W-1:0]
+    );
+    assign arrival_flags = queue_out_valid[line] ? queued_flags : line_flags;
+    assign arrival_dead = queue_out_valid[line] ?
+        dead_next[line][queue_out[line].msg.tag[TAG_W-1:0]] :
+        dead_next[line][line_msg[line].tag[TAG_W-1:0]];
     assign held_flags = compare_head(
         head[line].msg.msg.seq[SEQ_W-1:0],
         head[line].msg.channel,
@@ -272,7 +290,7 @@ module rft_arb
           head_channel[line][ch] <= arrival[line].msg.channel == RFT_CHANNEL_W'(ch);
         end
         head_flags[line] <= arrival_flags;
-        head_dead_mark[line] <= dead_next[line][arrival[line].msg.tag[TAG_W-1:0]];
+        head_dead_mark[line] <= arrival_dead;
       end else begin
         head_flags[line] <= held_flags;
         head_dead_mark[line] <= head_dead[line];
