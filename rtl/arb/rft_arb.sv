@@ -1,11 +1,9 @@
 // Line arbitration and per-channel sequencing. Messages from lines A and B
 // wait in one queue per line, stamped with their arrival cycle, and the older
-// head goes first (A on a tie) after the redo and drain streams. Each head is
-// compared with its channel's E and C while it is loaded, one cycle before it
-// can be classified, and the classifier corrects those compares for the one
-// update that may have come in between. With nothing older waiting a message
-// leaves on cls two cycles after it was on the line. E, C, F, R and the gap
-// timers live in rft_arb_channels.
+// head goes first (A on a tie) after the redo and drain streams. A head is
+// compared with its channel's E and C as it loads, so the classifier of the
+// next cycle only picks among flags and a message leaves on cls two cycles
+// after it was on the line. E, C, F, R and the gap timers live in rft_arb_channels.
 module rft_arb
   import rft_pkg::*;
 #(
@@ -243,14 +241,32 @@ module rft_arb
         .out_data(queue_out[line])
     );
 
-    assign arrival_flags = compare_head(
-        arrival[line].msg.msg.seq[SEQ_W-1:0],
-        arrival[line].msg.channel,
+    // The queue output and the line are compared apart and the flags chosen
+    // after, because the choice fans out to the whole head register
+    head_flags_t queued_flags;
+    head_flags_t line_flags;
+    logic        arrival_dead;
+
+    assign queued_flags = compare_head(
+        queue_out[line].msg.msg.seq[SEQ_W-1:0],
+        queue_out[line].msg.channel,
         expected,
         commit,
         started,
         retire.seq[SEQ_W-1:0]
     );
+    assign line_flags = compare_head(
+        line_msg[line].msg.seq[SEQ_W-1:0],
+        line_msg[line].channel,
+        expected,
+        commit,
+        started,
+        retire.seq[SEQ_W-1:0]
+    );
+    assign arrival_flags = queue_out_valid[line] ? queued_flags : line_flags;
+    assign arrival_dead = queue_out_valid[line] ?
+        dead_next[line][queue_out[line].msg.tag[TAG_W-1:0]] :
+        dead_next[line][line_msg[line].tag[TAG_W-1:0]];
     assign held_flags = compare_head(
         head[line].msg.msg.seq[SEQ_W-1:0],
         head[line].msg.channel,
@@ -274,10 +290,10 @@ module rft_arb
           head_channel[line][ch] <= arrival[line].msg.channel == RFT_CHANNEL_W'(ch);
         end
         head_flags[line] <= arrival_flags;
-        head_dead_mark[line] <= dead_next[line][arrival[line].msg.tag[TAG_W-1:0]];
+        head_dead_mark[line] <= arrival_dead;
       end else begin
         head_flags[line] <= held_flags;
-        head_dead_mark[line] <= dead_next[line][head[line].msg.tag[TAG_W-1:0]];
+        head_dead_mark[line] <= head_dead[line];
       end
     end
   end
@@ -422,15 +438,26 @@ module rft_arb
   end
 
   // A line or window message that the journal has no room for stays where it is
-  // while the book rolls back the oldest frame, and is classified again afterwards
-  assign blocked = !journal_room && !pick[SOURCE_REDO] &&
-      ((pick & (source_apply | source_shadow)) != '0);
+  // while the book rolls back the oldest frame, and is classified again afterwards.
+  // Each source is blocked on its own class, so that the redo and drain compares
+  // stay out of the head register enables.
+  logic [SOURCES-1:0] source_blocked;
+
+  assign source_blocked = journal_room ? '0 :
+      ((source_apply | source_shadow) & ~(SOURCES'(1) << SOURCE_REDO));
+  assign blocked = (pick & source_blocked) != '0;
   assign journal_wait = blocked;
   assign take = load && (pick != '0) && !blocked;
   assign redo_ready = load && pick[SOURCE_REDO];
-  assign drain_ready = load && pick[SOURCE_DRAIN] && !blocked;
-  assign head_used[0] = head_dead[0] || (load && pick[SOURCE_A] && !blocked);
-  assign head_used[1] = head_dead[1] || (load && pick[SOURCE_B] && !blocked);
+  assign drain_ready = load && pick[SOURCE_DRAIN] && !source_blocked[SOURCE_DRAIN];
+
+  // A head killed by a verdict of this cycle is popped in the next, so that
+  // the verdict compare stays off the head register enables. A marked head
+  // never stays, so a held head only needs the verdicts of its own cycle.
+  assign head_used[0] = (head_valid[0] && head_dead_mark[0]) ||
+      (load && pick[SOURCE_A] && !source_blocked[SOURCE_A]);
+  assign head_used[1] = (head_valid[1] && head_dead_mark[1]) ||
+      (load && pick[SOURCE_B] && !source_blocked[SOURCE_B]);
 
   // Classifier
   logic [RFT_CHANNEL_W-1:0] pick_channel;
