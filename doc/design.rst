@@ -314,7 +314,7 @@ candidate stage is squashed, so a frame without the flag needs no retract.
    * - empty, output register free
      - either
      - enters the output register at once
-   * - empty, output register held
+   * - empty, output register held or taken by line A
      - either
      - waits in the queue
    * - not empty
@@ -339,7 +339,12 @@ Result rows and ladder reads
 
 Every ladder of a job is written to the result RAMs at the tail, and the
 row's version, ladder validity, tags and written flag are flops beside the
-RAMs. A read request waits in a two-entry buffer whose head is always the same
+RAMs. The row enables come from a one-hot select that is decoded a cycle
+before the tail from the issued spread, which ``rft_dec`` carries along for
+the fixed issue-to-tail delay, so they do not wait for ``tail.spread``. The
+assertion ``tail_select_matches`` checks the select against every tail.
+
+A read request waits in a two-entry buffer whose head is always the same
 register, and the request carries a one-hot select of its spread that is
 decoded when it is accepted. The RAM address and the row-state select
 therefore come straight from flops and no net drives all 64 rows.

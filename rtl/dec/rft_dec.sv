@@ -480,6 +480,7 @@ module rft_dec
       .rst_n(rst_n),
       .regs(regs),
       .stale(stale),
+      .issue_spread(issue_spread),
       .tail_valid(tail_valid),
       .tail(tail),
       .ladder_req_valid(ladder_req_valid),

@@ -24,9 +24,10 @@ module rft_dec_result
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      [RFT_INSTRUMENTS_MAX-1:0] stale,
 
-    // Array tail
-    input logic      tail_valid,
-    input rft_tail_t tail,
+    // Issued job and array tail
+    input logic      [RFT_SPREAD_W-1:0] issue_spread,
+    input logic                         tail_valid,
+    input rft_tail_t                    tail,
 
     // Ladder read port
     input  logic        ladder_req_valid,
@@ -55,6 +56,10 @@ module rft_dec_result
   localparam int unsigned GROUP = 8;
   localparam int unsigned GROUPS = (SPREADS + GROUP - 1) / GROUP;
   localparam int unsigned PICK_W = rft_clog2(GROUPS * GROUP);
+  // Same sum as in rft_syst, checked against the tail below
+  localparam int unsigned ISSUE_TO_TAIL = RFT_JOB_READ_DELAY + RFT_MIRROR_LAT +
+      (CFG.ratio_build ? 2 : 0) + 2 * CFG.levels + 1;
+  localparam int unsigned TAIL_SPREAD_DELAY = ISSUE_TO_TAIL - 1;
 
   typedef logic [1:0][RFT_LEGS_MAX-1:0][RFT_PRICE_W-1:0] leg_prices_t;
 
@@ -64,67 +69,79 @@ module rft_dec_result
   } request_t;
 
   // Row state in flops
-  logic            [      SPREADS-1:0][RFT_VERSION_W-1:0] version;
-  logic            [      SPREADS-1:0][    RFT_KINDS-1:0] ladder_valid;
-  rft_tags_t       [      SPREADS-1:0]                    row_tags;
-  logic            [      SPREADS-1:0]                    written;
-  logic            [      SPREADS-1:0]                    pending;
-  logic                                                   row_write;
-  logic            [       ADDR_W-1:0]                    write_addr;
-  logic            [    RFT_KINDS-1:0]                    write_valid;
+  logic            [          SPREADS-1:0][RFT_VERSION_W-1:0] version;
+  logic            [          SPREADS-1:0][    RFT_KINDS-1:0] ladder_valid;
+  rft_tags_t       [          SPREADS-1:0]                    row_tags;
+  logic            [          SPREADS-1:0]                    written;
+  logic            [          SPREADS-1:0]                    pending;
+  logic            [TAIL_SPREAD_DELAY-1:0][ RFT_SPREAD_W-1:0] tail_spread;
+  logic            [          SPREADS-1:0]                    tail_select;
+  logic                                                       row_write;
+  logic            [           ADDR_W-1:0]                    write_addr;
+  logic            [        RFT_KINDS-1:0]                    write_valid;
 
   // Read pipeline
-  logic                                                   req_push;
-  logic                                                   req_pop;
-  logic                                                   req_empty;
-  logic                                                   req_full;
-  logic            [  REQ_COUNT_W-1:0]                    req_count;
-  logic            [  REQ_COUNT_W-1:0]                    req_count_next;
-  logic            [  REQ_COUNT_W-1:0]                    req_push_slot;
-  request_t                                               req_incoming;
-  request_t        [    REQ_DEPTH-1:0]                    req_slot;
-  ladder_req_t                                            req_head;
-  logic            [      SPREADS-1:0]                    read_select;
-  logic            [       ADDR_W-1:0]                    read_addr;
-  logic                                                   read_busy;
-  rft_kind_e                                              read_kind;
-  logic            [RFT_VERSION_W-1:0]                    read_version;
-  logic            [    RFT_KINDS-1:0]                    read_ladder_valid;
-  rft_tags_t                                              read_tags;
-  logic                                                   read_written;
-  rft_spread_def_t                                        read_definition;
-  logic                                                   rsp_free;
-  logic                                                   rsp_load;
-  logic                                                   rsp_stale;
+  logic                                                       req_push;
+  logic                                                       req_pop;
+  logic                                                       req_empty;
+  logic                                                       req_full;
+  logic            [      REQ_COUNT_W-1:0]                    req_count;
+  logic            [      REQ_COUNT_W-1:0]                    req_count_next;
+  logic            [      REQ_COUNT_W-1:0]                    req_push_slot;
+  request_t                                                   req_incoming;
+  request_t        [        REQ_DEPTH-1:0]                    req_slot;
+  ladder_req_t                                                req_head;
+  logic            [          SPREADS-1:0]                    read_select;
+  logic            [           ADDR_W-1:0]                    read_addr;
+  logic                                                       read_busy;
+  rft_kind_e                                                  read_kind;
+  logic            [    RFT_VERSION_W-1:0]                    read_version;
+  logic            [        RFT_KINDS-1:0]                    read_ladder_valid;
+  rft_tags_t                                                  read_tags;
+  logic                                                       read_written;
+  rft_spread_def_t                                            read_definition;
+  logic                                                       rsp_free;
+  logic                                                       rsp_load;
+  logic                                                       rsp_stale;
 
   // Read stage, RAM outputs and sampled row state
-  logic                                                   stage_valid;
-  logic            [ RFT_SPREAD_W-1:0]                    stage_spread;
-  rft_kind_e                                              stage_kind;
-  logic            [RFT_VERSION_W-1:0]                    stage_version;
-  logic                                                   stage_ladder_valid;
-  rft_tags_t                                              stage_tags;
-  logic                                                   stage_written;
+  logic                                                       stage_valid;
+  logic            [     RFT_SPREAD_W-1:0]                    stage_spread;
+  rft_kind_e                                                  stage_kind;
+  logic            [    RFT_VERSION_W-1:0]                    stage_version;
+  logic                                                       stage_ladder_valid;
+  rft_tags_t                                                  stage_tags;
+  logic                                                       stage_written;
   // The spread's enable plays no part in staleness
   /* verilator lint_off UNUSEDSIGNAL */
-  rft_spread_def_t                                        stage_definition;
+  rft_spread_def_t                                            stage_definition;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic            [  KINDS_BUILT-1:0][     LADDER_W-1:0] ram_ladder;
-  logic            [ LEG_PRICES_W-1:0]                    ram_leg_prices;
-  leg_prices_t                                            stage_leg_prices;
-  rft_ladder_t                                            stage_ladder;
+  logic            [      KINDS_BUILT-1:0][     LADDER_W-1:0] ram_ladder;
+  logic            [     LEG_PRICES_W-1:0]                    ram_leg_prices;
+  leg_prices_t                                                stage_leg_prices;
+  rft_ladder_t                                                stage_ladder;
 
   // Notification pick
-  logic            [       ADDR_W-1:0]                    notify_index;
-  logic            [      SPREADS-1:0]                    notify_select;
-  logic            [       ADDR_W-1:0]                    last_index;
-  logic            [       ADDR_W-1:0]                    base_index;
-  logic            [ GROUPS*GROUP-1:0]                    pending_wide;
-  logic            [ GROUPS*GROUP-1:0]                    pending_rest;
-  logic                                                   pick_stay_valid;
-  logic            [       PICK_W-1:0]                    pick_stay;
-  logic                                                   pick_next_valid;
-  logic            [       PICK_W-1:0]                    pick_next;
+  logic            [           ADDR_W-1:0]                    notify_index;
+  logic            [          SPREADS-1:0]                    notify_select;
+  logic            [           ADDR_W-1:0]                    last_index;
+  logic            [           ADDR_W-1:0]                    base_index;
+  logic            [     GROUPS*GROUP-1:0]                    pending_wide;
+  logic            [     GROUPS*GROUP-1:0]                    pending_rest;
+  logic                                                       pick_stay_valid;
+  logic            [           PICK_W-1:0]                    pick_stay;
+  logic                                                       pick_next_valid;
+  logic            [           PICK_W-1:0]                    pick_next;
+
+  // Tail row select. The issued spread is carried to the cycle before the tail and
+  // decoded there, so the row enables do not wait for the tail's spread to arrive.
+  always_ff @(posedge clk) begin
+    tail_spread[0] <= issue_spread;
+    for (int unsigned d = 1; d < TAIL_SPREAD_DELAY; d++) tail_spread[d] <= tail_spread[d-1];
+    for (int unsigned s = 0; s < SPREADS; s++) begin
+      tail_select[s] <= (32'(tail_spread[TAIL_SPREAD_DELAY-1]) == s);
+    end
+  end
 
   // Tail write
   assign row_write   = tail_valid && !tail.kill;
@@ -169,7 +186,7 @@ module rft_dec_result
       written      <= '0;
     end else begin
       for (int unsigned s = 0; s < SPREADS; s++) begin
-        if (row_write && (write_addr == ADDR_W'(s))) begin
+        if (row_write && tail_select[s]) begin
           version[s]      <= version[s] + 1'b1;
           ladder_valid[s] <= write_valid;
           row_tags[s]     <= tail.tags;
@@ -317,7 +334,7 @@ module rft_dec_result
       pending <= '0;
     end else begin
       for (int unsigned s = 0; s < SPREADS; s++) begin
-        if (row_write && (write_addr == ADDR_W'(s))) pending[s] <= 1'b1;
+        if (row_write && tail_select[s]) pending[s] <= 1'b1;
         else if (notify_take && notify_select[s]) pending[s] <= 1'b0;
       end
     end
@@ -454,6 +471,9 @@ module rft_dec_result
     @(posedge clk) disable iff (!rst_n)
         notify_valid |-> (notify_select == SPREADS'(1) << notify_index);
   endproperty
+  property tail_select_matches;
+    @(posedge clk) disable iff (!rst_n) tail_valid |-> (tail_select == SPREADS'(1) << write_addr);
+  endproperty
   property read_select_matches;
     @(posedge clk) disable iff (!rst_n)
         !req_empty && (32'(req_head.spread) < SPREADS) |-> (read_select == SPREADS'(1) << read_addr);
@@ -464,6 +484,7 @@ module rft_dec_result
   assert property (notify_is_pending);
   assert property (notify_select_matches);
   assert property (read_select_matches);
+  assert property (tail_select_matches);
   assert property (outstanding_bounded);
   assert property (answered_only_when_asked);
   assert property (responses_in_order);
