@@ -305,7 +305,11 @@ tag. While it is open, every candidate and queued decision whose tag for the
 line is the squash tag or a later one is killed. Queued decisions keep their
 place with a kill bit and are discarded when they reach the head of the queue.
 The window stays open for 16 cycles, which covers a job issued just before the
-bad end, and for as long as ``rollback_active`` is high.
+bad end, and for as long as ``rollback_active`` is high. It takes effect in the
+cycle after the bad end, so that the end tag does not feed the queue
+admission. No decision can enter the output register in the bad-end cycle
+itself, because the retract has priority there, and a candidate of that cycle
+that enters the queue is killed one cycle later.
 
 The decision queue keeps its head and tail pointers as one-hot rings. Every
 slot is compared with the squash tags in parallel, and the head's data, tags

@@ -128,8 +128,6 @@ module rft_dec
   logic               [        LINES-1:0]                      squash_active;
   logic               [        LINES-1:0][      RFT_TAG_W-1:0] squash_tag;
   logic               [        LINES-1:0][ SQUASH_TIMER_W-1:0] squash_timer;
-  logic               [        LINES-1:0]                      squash_now;
-  logic               [        LINES-1:0][      RFT_TAG_W-1:0] squash_tag_now;
   logic                                                        candidate_squashed;
 
   // Decision queue
@@ -294,14 +292,6 @@ module rft_dec
     end
   end
 
-  // The bad end itself squashes in its own cycle
-  always_comb begin
-    for (int line = 0; line < LINES; line++) begin
-      squash_now[line] = squash_active[line] || bad_end[line];
-      squash_tag_now[line] = squash_active[line] ? squash_tag[line] : end_tag[line];
-    end
-  end
-
   function automatic logic tag_hit(input logic [RFT_TAG_W-1:0] tag, input logic valid,
                                    input logic [RFT_TAG_W-1:0] squash);
     logic [RFT_TAG_W-1:0] distance;
@@ -309,10 +299,13 @@ module rft_dec
     return valid && (tag != '0) && !distance[RFT_TAG_W-1];
   endfunction
 
+  // Squashes start in the cycle after the bad end, which keeps the end tag out of the
+  // admission path. A candidate of the bad-end cycle cannot take the output register,
+  // because the retract has priority then, and the queue kills it a cycle later.
   assign candidate_squashed = tag_hit(
-      candidate_tags.tag_a, squash_now[RFT_LINE_A], squash_tag_now[RFT_LINE_A]
+      candidate_tags.tag_a, squash_active[RFT_LINE_A], squash_tag[RFT_LINE_A]
   ) || tag_hit(
-      candidate_tags.tag_b, squash_now[RFT_LINE_B], squash_tag_now[RFT_LINE_B]
+      candidate_tags.tag_b, squash_active[RFT_LINE_B], squash_tag[RFT_LINE_B]
   );
   assign candidate_live = candidate_squashed ? 2'b00 : candidate_fire;
 
@@ -370,8 +363,8 @@ module rft_dec
       .push_valid(push_valid),
       .push_data(push_data),
       .push_tags(candidate_tags),
-      .squash_valid(squash_now),
-      .squash_tag(squash_tag_now),
+      .squash_valid(squash_active),
+      .squash_tag(squash_tag),
       .head_valid(queue_head_valid),
       .head_dead(queue_head_dead),
       .head_data(queue_head_data),
