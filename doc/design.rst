@@ -329,7 +329,11 @@ tag. While it is open, every candidate and queued decision whose tag for the
 line is the squash tag or a later one is killed. Queued decisions keep their
 place with a kill bit and are discarded when they reach the head of the queue.
 The window stays open for 16 cycles, which covers a job issued just before the
-bad end, and for as long as ``rollback_active`` is high.
+bad end, and for as long as ``rollback_active`` is high. It takes effect in the
+cycle after the bad end, so that the end tag does not feed the queue
+admission. No decision can enter the output register in the bad-end cycle
+itself, because the retract has priority there, and a candidate of that cycle
+that enters the queue is killed one cycle later.
 
 The decision queue keeps its head and tail pointers as one-hot rings. Every
 slot is compared with the squash tags in parallel, and the head's data, tags
@@ -360,7 +364,7 @@ candidate stage is squashed, so a frame without the flag needs no retract.
    * - empty, output register free
      - either
      - enters the output register at once
-   * - empty, output register held
+   * - empty, output register held or taken by line A
      - either
      - waits in the queue
    * - not empty
@@ -385,7 +389,12 @@ Result rows and ladder reads
 
 Every ladder of a job is written to the result RAMs at the tail, and the
 row's version, ladder validity, tags and written flag are flops beside the
-RAMs. A read request waits in a two-entry buffer whose head is always the same
+RAMs. The row enables come from a one-hot select that is decoded a cycle
+before the tail from the issued spread, which ``rft_dec`` carries along for
+the fixed issue-to-tail delay, so they do not wait for ``tail.spread``. The
+assertion ``tail_select_matches`` checks the select against every tail.
+
+A read request waits in a two-entry buffer whose head is always the same
 register, and the request carries a one-hot select of its spread that is
 decoded when it is accepted. The RAM address and the row-state select
 therefore come straight from flops and no net drives all 64 rows.
