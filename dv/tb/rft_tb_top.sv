@@ -199,6 +199,7 @@ module rft_tb_top;
   longint tag_start[2][256];
   bit tag_retracted[2][256];
   bit tag_presented[2][256];
+  bit dec_held = 0;
   int retract_beats = 0;
   int dec_backpressure = 0;
   bit have_number = 0;
@@ -566,13 +567,15 @@ module rft_tb_top;
     tag_retracted[line][tag] = 1;
   endfunction
 
-  // A decision on the port, taken or not, makes the retracts of its frames needed
+  // A decision beat presented on the port, taken or not, makes the retracts of its frames
+  // needed. The block takes a frame's tag a few cycles after its header is complete, so a beat
+  // in those cycles still belongs to the previous frame of that tag.
   function automatic void on_present();
     bit [7:0] tags[2];
     tags[0] = dec_tuser[47:40];
     tags[1] = dec_tuser[39:32];
     for (int line = 0; line < 2; line++) begin
-      if (tags[line] == 0) continue;
+      if (tags[line] == 0 || now - tag_start[line][tags[line]] <= RFT_RX_LAT) continue;
       tag_presented[line][tags[line]] = 1;
       foreach (bad_frames[i])
       if (bad_frames[i].line == line && bad_frames[i].tag == int'(tags[line]) &&
@@ -728,7 +731,8 @@ module rft_tb_top;
 
       // Outputs, the bounds hold only while order entry is ready
       if (!dec_tready) tready_low_cycle = now;
-      if (dec_tvalid && dec_tdata[63:62] == 2'd1) on_present();
+      if (dec_tvalid && !dec_held && dec_tdata[63:62] == 2'd1) on_present();
+      dec_held = dec_tvalid && !dec_tready;
       if (dec_tvalid && dec_tready) on_output();
       if (ladder_rsp_valid && ladder_rsp_ready) begin
         if (ladder_pending.size() == 0) fail("ladder response without request");
@@ -1044,6 +1048,7 @@ module rft_tb_top;
     for (int l = 0; l < 2; l++) for (int t = 0; t < 256; t++) tag_retracted[l][t] = 0;
     for (int l = 0; l < 2; l++) for (int t = 0; t < 256; t++) tag_presented[l][t] = 0;
     retract_beats = 0;
+    dec_held = 0;
     for (int s = 0; s < RFT_SPREADS_MAX; s++) begin
       trigger_valid[s] = 0;
       notify_seen[s]   = 0;
