@@ -82,7 +82,7 @@ syst_list=$(printf "$rtl/%s " "${syst_files[@]}")
 run_sva sva_book tb_book dv/unit/book/tb_book.sv "$book_list" \
   "$root/formal/book_ops/rft_book_ops_check.sv $root/formal/secded/rft_secded_check.sv $root/formal/bind/rft_book_bind.sv" \
   >>"$results"
-syst_checkers="$root/formal/syst_walk/rft_syst_walk_check.sv $root/formal/syst_walk/rft_syst_cons_check.sv $root/formal/bind/rft_syst_bind.sv"
+syst_checkers="$root/formal/common/rft_order_check_pkg.sv $root/formal/syst_walk/rft_syst_walk_check.sv $root/formal/syst_walk/rft_syst_cons_check.sv $root/formal/bind/rft_syst_bind.sv"
 run_sva sva_syst_calendar tb_syst dv/unit/syst/tb_syst.sv "$syst_list" "$syst_checkers" >>"$results"
 run_sva sva_syst_ratio tb_syst dv/unit/syst/tb_syst.sv "$syst_list" "$syst_checkers" -DRFT_RATIO >>"$results"
 

@@ -2,6 +2,7 @@
 // give a consolidated ladder ordered on that side
 module rft_syst_cons_check
   import rft_pkg::*;
+  import rft_order_check_pkg::*;
 #(
     parameter int unsigned LEVELS = RFT_LEVELS_MAX,
     parameter int unsigned INPUTS = 2,
@@ -21,65 +22,32 @@ module rft_syst_cons_check
   // Every stage of the walk and the merge fits in this many cycles
   localparam int unsigned WINDOW = 2 * LEVELS + 4;
 
-  // The ratio build scales prices by at most 3, so a leg price fits in two bits less
-  localparam int unsigned RANGE_W = RFT_IPRICE_W - 2;
+  // Widen to the shared forms
+  rft_check_legs_t                    legs;
+  rft_ladder_t                        listed_ladder;
+  rft_ladder_t                        out;
+  logic            [RFT_LEGS_MAX-1:0] used;
+  logic            [RFT_LEGS_MAX-1:0] negate;
 
-  function automatic logic [RFT_IPRICE_W-1:0] input_price(input int unsigned i,
-                                                          input logic [LEVEL_W-1:0] level);
-    logic [RFT_IPRICE_W-1:0] price;
-    price = RFT_IPRICE_W'($signed(level[LEVEL_W-1:RFT_QTY_W]));
-    return NEGATE[i] ? -price : price;
-  endfunction
-
-  function automatic logic in_range(input logic [RFT_IPRICE_W-1:0] price);
-    return (price[RFT_IPRICE_W-1:RANGE_W-1] == '0) || (price[RFT_IPRICE_W-1:RANGE_W-1] == '1);
-  endfunction
-
-  function automatic logic ahead_of(input logic ask, input logic [RFT_IPRICE_W-1:0] a,
-                                    input logic [RFT_IPRICE_W-1:0] b);
-    return ask ? ($signed(a) < $signed(b)) : ($signed(a) > $signed(b));
-  endfunction
-
-  // Active inputs filled first and strictly ordered, prices in range
-  function automatic logic inputs_formed(input logic ask,
-                                         input logic [INPUTS-1:0][LEVELS-1:0][LEVEL_W-1:0] legs,
-                                         input logic [INPUTS-1:0] used);
-    logic formed;
-    formed = 1'b1;
+  always_comb begin
+    legs = '0;
+    listed_ladder = '0;
+    out = '0;
     for (int unsigned i = 0; i < INPUTS; i++) begin
-      if (used[i]) begin
-        for (int unsigned j = 0; j < LEVELS; j++) begin
-          formed = formed && in_range(input_price(i, legs[i][j]));
-          if (j > 0 && legs[i][j][RFT_QTY_W-1:0] != '0) begin
-            formed = formed && legs[i][j-1][RFT_QTY_W-1:0] != '0 &&
-                ahead_of(ask, input_price(i, legs[i][j-1]), input_price(i, legs[i][j]));
-          end
-        end
+      for (int unsigned j = 0; j < LEVELS; j++) begin
+        legs[i][j].price = RFT_IPRICE_W'($signed(ladders[i][j][LEVEL_W-1:RFT_QTY_W]));
+        legs[i][j].quantity = ladders[i][j][RFT_QTY_W-1:0];
       end
     end
-    return formed;
-  endfunction
-
-  function automatic logic ladder_formed(input logic ask,
-                                         input rft_ladder_level_t [LEVELS-1:0] out);
-    logic formed;
-    formed = 1'b1;
-    for (int unsigned j = 1; j < LEVELS; j++) begin
-      if (out[j].quantity != '0) begin
-        formed = formed && out[j-1].quantity != '0 && ahead_of(ask, out[j-1].price, out[j].price);
-      end
-    end
-    return formed;
-  endfunction
-
-  function automatic logic listed_formed(input rft_level_t [LEVELS-1:0] levels);
-    rft_ladder_level_t [LEVELS-1:0] as_ladder;
     for (int unsigned j = 0; j < LEVELS; j++) begin
-      as_ladder[j].price = RFT_IPRICE_W'($signed(levels[j].price));
-      as_ladder[j].quantity = levels[j].quantity;
+      listed_ladder[j].price = RFT_IPRICE_W'($signed(listed[j].price));
+      listed_ladder[j].quantity = listed[j].quantity;
+      out[j] = ladder[j];
     end
-    return ladder_formed(ASK, as_ladder);
-  endfunction
+  end
+
+  assign used   = RFT_LEGS_MAX'(active);
+  assign negate = RFT_LEGS_MAX'(NEGATE);
 
   // Inputs ordered on the merge's side in every cycle of the window
   logic [WINDOW-1:0] history_q;
@@ -90,12 +58,13 @@ module rft_syst_cons_check
     if (!rst_n) history_q <= '0;
     else
       history_q <= {
-        history_q[WINDOW-2:0], inputs_formed(ASK, ladders, active) && listed_formed(listed)
+        history_q[WINDOW-2:0],
+        inputs_formed(ASK, legs, used, negate) && ladder_formed(ASK, listed_ladder)
       };
   end
 
   assign window  = &history_q;
-  assign ordered = ladder_formed(ASK, ladder);
+  assign ordered = ladder_formed(ASK, out);
 
 `ifndef SYNTHESIS
   consolidated_ordered_a :
