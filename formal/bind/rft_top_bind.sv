@@ -1,5 +1,11 @@
-// Handshake and ordering properties of the register port, the decision unit and the
-// classifier, bound in for simulation
+// Handshake and ordering properties of the input lines, the register port, the decision unit
+// and the classifier, bound in for simulation
+bind rft_rx rft_ready_check u_ready_check (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .ready(s_axis_tready)
+);
+
 bind rft_csr rft_axil_check u_axil_check (
     .clk(clk),
     .rst_n(rst_n),
