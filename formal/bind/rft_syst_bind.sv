@@ -1,4 +1,4 @@
-// Ladder order properties of the walks and merges, bound into rft_syst for simulation
+// Ladder order and stale properties of rft_syst, bound in for simulation
 `ifdef RFT_RATIO
 
 bind rft_syst rft_syst_walk_check #(
@@ -152,3 +152,16 @@ bind rft_syst rft_syst_cons_check #(
 );
 
 `endif
+
+bind rft_syst rft_syst_stale_check #(
+    .CFG(CFG)
+) u_stale_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .regs(regs),
+    .stale(stale),
+    .issue_valid(issue_valid),
+    .issue_spread(issue_spread),
+    .tail_valid(tail_valid),
+    .tail(tail)
+);

@@ -1,0 +1,100 @@
+// Proof harness of the ladder validity of rft_syst against the stale map, every input free
+// and reset at any time
+module rft_syst_stale_formal
+  import rft_pkg::*;
+#(
+    parameter bit RATIO = 1'b0,
+    localparam rft_cfg_t CFG = '{
+        instruments: 4,
+        levels: 3,
+        spreads: 2,
+        channels: 2,
+        legs: RATIO ? 3 : 2,
+        ratio_build: RATIO,
+        book_copies: 4,
+        journal_depth: 8,
+        pool_depth: 4,
+        window_depth: 4,
+        staging_depth: 4,
+        line_queue_depth: 8,
+        decision_queue_depth: 4,
+        tag_width: 3,
+        seq_width: 32
+    },
+    localparam int unsigned SLOTS = CFG.legs + 1
+) (
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input rft_regs_t                                  regs,
+    input logic                                       cls_valid,
+    input rft_cls_t                                   cls,
+    input logic                                       touch_valid,
+    input rft_cls_t                                   touch,
+    input logic             [RFT_INSTRUMENTS_MAX-1:0] stale,
+    input logic                                       stale_event_valid,
+    input rft_stale_event_t                           stale_event,
+    input logic                                       rollback_active,
+    input logic                                       a_end_valid,
+    input rft_frame_end_t                             a_end,
+    input logic                                       b_end_valid,
+    input rft_frame_end_t                             b_end,
+    input rft_tags_t                                  spec_tags,
+    input rft_mirror_rsp_t  [              SLOTS-1:0] mirror_rsp
+);
+
+  logic                                  started = 1'b0;
+  logic             [SLOTS-1:0]          mirror_read;
+  logic             [SLOTS-1:0][RFT_INST_W-1:0] mirror_instrument;
+  logic                                  head_valid;
+  rft_head_t                             head;
+  logic                                  tail_valid;
+  rft_tail_t                             tail;
+  rft_syst_counts_t                      counts;
+
+  // Start in reset
+  always_ff @(posedge clk) started <= 1'b1;
+  always_comb if (!started) assume (!rst_n);
+
+  rft_syst #(
+      .CFG(CFG)
+  ) u_syst (
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs(regs),
+      .cls_valid(cls_valid),
+      .cls(cls),
+      .touch_valid(touch_valid),
+      .touch(touch),
+      .stale(stale),
+      .stale_event_valid(stale_event_valid),
+      .stale_event(stale_event),
+      .rollback_active(rollback_active),
+      .a_end_valid(a_end_valid),
+      .a_end(a_end),
+      .b_end_valid(b_end_valid),
+      .b_end(b_end),
+      .spec_tags(spec_tags),
+      .mirror_read(mirror_read),
+      .mirror_instrument(mirror_instrument),
+      .mirror_rsp(mirror_rsp),
+      .head_valid(head_valid),
+      .head(head),
+      .tail_valid(tail_valid),
+      .tail(tail),
+      .counts(counts)
+  );
+
+  rft_syst_stale_check #(
+      .CFG(CFG)
+  ) u_check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs(regs),
+      .stale(stale),
+      .issue_valid(u_syst.issue_valid),
+      .issue_spread(u_syst.issue_spread),
+      .tail_valid(tail_valid),
+      .tail(tail)
+  );
+
+endmodule
