@@ -70,3 +70,21 @@ bind rft_arb rft_arb_order_check #(
     .expiry_channel(expiry_channel),
     .channel_state(channel_state)
 );
+
+bind rft_arb rft_arb_chain_check #(
+    .CHANNELS(CFG.channels),
+    .SEQ_W(CFG.seq_width)
+) u_chain_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cls_valid(cls_valid),
+    .cls_ready(cls_ready),
+    .cls(cls),
+    .rewind_valid(rewind_valid),
+    .rewind(rewind),
+    .start_valid(start_valid),
+    .start(start),
+    .expiry_valid(expiry_valid),
+    .expiry_channel(expiry_channel),
+    .channel_state(channel_state)
+);
