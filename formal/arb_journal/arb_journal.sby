@@ -1,0 +1,32 @@
+[tasks]
+order
+reach
+
+[options]
+# A bounded run, because abc pdr did not decide the unbounded proof in 5 minutes
+order: mode bmc
+reach: mode cover
+depth 30
+order: timeout 900
+reach: timeout 600
+
+[engines]
+order: abc bmc3
+reach: smtbmc yices
+
+[script]
+read_slang -D FORMAL rft_pkg.sv rft_book_pkg.sv rft_ram_1r1w.sv rft_fifo.sv rft_frame_kill.sv rft_arb_queue.sv rft_arb_channels.sv rft_arb.sv rft_book_journal.sv rft_arb_chain_check.sv rft_arb_journal_formal.sv
+prep -top rft_arb_journal_formal
+
+[files]
+../../rtl/rft_pkg.sv
+../../rtl/book/rft_book_pkg.sv
+../../rtl/common/rft_ram_1r1w.sv
+../../rtl/common/rft_fifo.sv
+../../rtl/rft_frame_kill.sv
+../../rtl/arb/rft_arb_queue.sv
+../../rtl/arb/rft_arb_channels.sv
+../../rtl/arb/rft_arb.sv
+../../rtl/book/rft_book_journal.sv
+../arb_order/rft_arb_chain_check.sv
+rft_arb_journal_formal.sv
