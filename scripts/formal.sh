@@ -1,109 +1,126 @@
 #!/usr/bin/env bash
-# Runs every SymbiYosys proof and the same properties bound into the unit testbenches
+# Runs every SymbiYosys proof and the same properties bound into the testbenches
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${BUILD:-$root/build}/formal
 rtl=$root/rtl
+slots=${FORMAL_JOBS:-$(nproc)}
+export TMPDIR=${TMPDIR:-/tmp}
 mkdir -p "$build"
 
-# Folder, .sby file and task of every proof
-# The long ones go first, so that the short ones share the other slot
-proofs=(
-  "syst_walk syst_walk ratio_bid"
-  "syst_walk syst_walk ratio_ask"
-  "syst_walk syst_walk calendar_bid"
-  "syst_walk syst_walk calendar_ask"
-  "book_ops book_ops"
-  "secded secded"
-  "csr_axil csr_axil"
-  "dec_ports dec_ports"
-  "arb_order arb_order"
-)
+# Engine and depth of a proof, read back from its resolved configuration
+describe_proof() {
+  local config=$1 engine mode depth
+  engine=$(sed -n '/^\[engines\]/,/^\[/{/^[a-z]/p}' <<<"$config" | head -n 1)
+  mode=$(sed -n 's/^mode *//p' <<<"$config")
+  depth=$(sed -n 's/^depth *//p' <<<"$config")
+  case "$mode:$engine" in
+    prove:smtbmc*) echo "$engine, k-induction at depth ${depth:-20}" ;;
+    prove:abc\ pdr) echo "$engine, unbounded" ;;
+    bmc:*) echo "$engine, bounded to depth ${depth:-20}" ;;
+    cover:*) echo "$engine, cover within depth ${depth:-20}" ;;
+    *) echo "$engine, $mode" ;;
+  esac
+}
 
+# The .sby file holds the time limit, and reaching it is a failure. The outer limit
+# only catches a hung tool.
 run_proof() {
   local folder=$1 file=$2 task=${3:-}
   local name=$file${task:+_$task}
-  (cd "$root/formal/$folder" && timeout 3600 sby -f -d "$build/$name" "$file.sby" $task) \
-    >"$build/$name.log" 2>&1
-  if grep -q "DONE (PASS, rc=0)" "$build/$name.log"; then
-    echo "PASS $name"
+  local log=$build/$name.log config limit start seconds status
+  config=$(cd "$root/formal/$folder" && sby --dumpcfg "$file.sby" $task 2>&1)
+  limit=$(sed -n 's/^timeout *//p' <<<"$config")
+  if [ -z "$limit" ]; then
+    echo "FAIL $name (no timeout in its .sby file)"
+    return
+  fi
+  start=$(date +%s)
+  (cd "$root/formal/$folder" && timeout $((limit + 120)) sby -f -d "$build/$name" "$file.sby" $task) \
+    >"$log" 2>&1
+  seconds=$(($(date +%s) - start))
+  status=$(grep -o 'DONE ([A-Z]*' "$log" | tail -n 1 | cut -c7-)
+  if [ "$status" = PASS ] && grep -q "DONE (PASS, rc=0)" "$log"; then
+    echo "PASS $name ($(describe_proof "$config"), ${seconds} s)"
   else
-    echo "FAIL $name ($(grep -o 'DONE ([A-Z]*' "$build/$name.log" | tail -n 1 | cut -c7-)); see $build/$name.log"
+    echo "FAIL $name (${status:-no result}, $(describe_proof "$config"), ${seconds} s); see $log"
   fi
 }
 
-# Simulation of the same properties: the unit testbench runs with the checkers bound in
+# Simulation of the same properties with the checkers bound into the unit testbenches
 book_files=(rft_pkg.sv book/rft_book_pkg.sv common/rft_ram_1r1w.sv common/rft_fifo.sv
   common/rft_secded_enc.sv common/rft_secded_dec.sv book/rft_book_ops.sv book/rft_book_row_enc.sv
   book/rft_book_row_dec.sv book/rft_book_copy.sv book/rft_book_journal.sv book/rft_book_mirror.sv
   book/rft_book_errors.sv book/rft_book_tob.sv book/rft_book.sv)
 syst_files=(rft_pkg.sv syst/rft_syst_sched.sv syst/rft_syst_fetch.sv syst/rft_syst_walk.sv
   syst/rft_syst_merge.sv syst/rft_syst_norm.sv syst/rft_syst.sv)
+book_list=$(printf "$rtl/%s " "${book_files[@]}")
+syst_list=$(printf "$rtl/%s " "${syst_files[@]}")
+book_checkers="$root/formal/book_ops/rft_book_ops_check.sv $root/formal/secded/rft_secded_check.sv \
+$root/formal/bind/rft_book_bind.sv"
+syst_checkers="$root/formal/common/rft_order_check_pkg.sv \
+$root/formal/syst_walk/rft_syst_walk_check.sv $root/formal/syst_walk/rft_syst_cons_check.sv \
+$root/formal/syst_stale/rft_syst_stale_check.sv $root/formal/bind/rft_syst_bind.sv"
 
 run_sva() {
   local name=$1 top=$2 tb=$3 files=$4 checkers=$5 defines=${6:-}
-  local dir=$build/$name log=$build/$name.log
+  local dir=$build/$name log=$build/$name.log start
+  start=$(date +%s)
   mkdir -p "$dir"
   # shellcheck disable=SC2086
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-WIDTHCONCAT \
-    -j 2 --build-jobs 2 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" $defines \
-    -Mdir "$dir" --top-module "$top" $files $checkers "$root/$tb" >"$log" 2>&1; then
+  if ! timeout 1200 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    -Wno-WIDTHCONCAT -j 2 --build-jobs 2 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+    $defines -Mdir "$dir" --top-module "$top" $files $checkers "$root/$tb" >"$log" 2>&1; then
     echo "FAIL $name (build); see $log"
     return
   fi
-  "$dir/V$top" +verilator+rand+reset+2 +verilator+seed+7 >>"$log" 2>&1
+  timeout 1200 "$dir/V$top" +verilator+rand+reset+2 +verilator+seed+7 >>"$log" 2>&1
   if grep -E '%Error' "$log" | grep -q '_check'; then
     echo "FAIL $name ($(grep -E '%Error' "$log" | grep '_check' | head -n 1))"
   elif ! grep -Eq '^[0-9]+ passed, [0-9]+ failed' "$log"; then
     echo "FAIL $name (testbench stopped early); see $log"
   else
-    echo "PASS $name ($(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1) in the testbench)"
+    echo "PASS $name ($(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1) in the testbench," \
+      "$(($(date +%s) - start)) s)"
   fi
 }
 
-results=$build/results.txt
-: >"$results"
+sva_book() {
+  run_sva sva_book tb_book dv/unit/book/tb_book.sv "$book_list" "$book_checkers"
+}
 
-# Two jobs at a time
-running=0
-for proof in "${proofs[@]}"; do
-  # shellcheck disable=SC2086
-  run_proof $proof >>"$results" &
-  running=$((running + 1))
-  if [ $running -ge 2 ]; then
-    wait -n
-    running=$((running - 1))
-  fi
-done
-wait
+sva_syst_calendar() {
+  run_sva sva_syst_calendar tb_syst dv/unit/syst/tb_syst.sv "$syst_list" "$syst_checkers"
+}
 
-book_list=$(printf "$rtl/%s " "${book_files[@]}")
-syst_list=$(printf "$rtl/%s " "${syst_files[@]}")
-run_sva sva_book tb_book dv/unit/book/tb_book.sv "$book_list" \
-  "$root/formal/book_ops/rft_book_ops_check.sv $root/formal/secded/rft_secded_check.sv $root/formal/bind/rft_book_bind.sv" \
-  >>"$results"
-syst_checkers="$root/formal/common/rft_order_check_pkg.sv $root/formal/syst_walk/rft_syst_walk_check.sv $root/formal/syst_walk/rft_syst_cons_check.sv $root/formal/bind/rft_syst_bind.sv"
-run_sva sva_syst_calendar tb_syst dv/unit/syst/tb_syst.sv "$syst_list" "$syst_checkers" >>"$results"
-run_sva sva_syst_ratio tb_syst dv/unit/syst/tb_syst.sv "$syst_list" "$syst_checkers" -DRFT_RATIO >>"$results"
+sva_syst_ratio() {
+  run_sva sva_syst_ratio tb_syst dv/unit/syst/tb_syst.sv "$syst_list" "$syst_checkers" -DRFT_RATIO
+}
 
 # Top-level testbench with the port and order checkers bound in, through its own Makefile.
 # A test's own verdict is not counted here, only the bound checkers and a completed run.
-top_build=$build/sva_top
-mkdir -p "$top_build"
-{
-  cat "$rtl/rft_calendar.f"
-  echo formal/csr_axil/rft_axil_check.sv
-  echo formal/dec_ports/rft_stream_check.sv
-  echo formal/dec_ports/rft_reqrsp_check.sv
-  echo formal/arb_order/rft_arb_order_check.sv
-  echo formal/bind/rft_top_bind.sv
-} >"$top_build/files.f"
-printf '%s 1\n' first_cycle reset_mid backpressure random >"$top_build/tests.list"
-make -C "$root/dv/tb" run FILELIST="${top_build#"$root"/}/files.f" BUILD="$top_build" \
-  LIST="$top_build/tests.list" >"$build/sva_top.log" 2>&1
-if [ ! -x "$top_build/obj/Vrft_tb_top" ] || grep -q '%Error' "$top_build/build.log"; then
-  echo "FAIL sva_top (build); see $top_build/build.log" >>"$results"
-else
+run_sva_top() {
+  local top_build=$build/sva_top start
+  start=$(date +%s)
+  mkdir -p "$top_build"
+  {
+    cat "$rtl/rft_calendar.f"
+    echo formal/rx_ports/rft_ready_check.sv
+    echo formal/csr_axil/rft_axil_check.sv
+    echo formal/dec_ports/rft_stream_check.sv
+    echo formal/dec_ports/rft_reqrsp_check.sv
+    echo formal/arb_order/rft_arb_order_check.sv
+    echo formal/arb_order/rft_arb_chain_check.sv
+    echo formal/bind/rft_top_bind.sv
+  } >"$top_build/files.f"
+  printf '%s 1\n' first_cycle reset_mid backpressure random ab_dup bad_frame seq_wrap journal_full \
+    tag_reuse >"$top_build/tests.list"
+  timeout 1800 make -C "$root/dv/tb" run FILELIST="${top_build#"$root"/}/files.f" BUILD="$top_build" \
+    LIST="$top_build/tests.list" JOBS="$top_jobs" >"$build/sva_top.log" 2>&1
+  if [ ! -x "$top_build/obj/Vrft_tb_top" ] || grep -q '%Error' "$top_build/build.log"; then
+    echo "FAIL sva_top (build); see $top_build/build.log"
+    return
+  fi
   while read -r test seed; do
     log=$top_build/$test-$seed.log
     if grep -E '%Error' "$log" | grep -q '_check'; then
@@ -111,13 +128,63 @@ else
     elif ! grep -Eq "^(PASS|FAIL) $test" "$log"; then
       echo "FAIL sva_top_$test (testbench stopped early); see $log"
     else
-      echo "PASS sva_top_$test (test verdict: $(grep -Eo "^(PASS|FAIL) $test" "$log" | head -n 1 | cut -d' ' -f1))"
+      echo "PASS sva_top_$test (test verdict: $(grep -Eo "^(PASS|FAIL) $test" "$log" | head -n 1 |
+        cut -d' ' -f1), $(($(date +%s) - start)) s with the build)"
     fi
-  done <"$top_build/tests.list" >>"$results"
-fi
+  done <"$top_build/tests.list"
+}
 
-cat "$results"
-passed=$(grep -c '^PASS' "$results")
-failed=$(grep -c '^FAIL' "$results")
-echo "$passed passed, $failed failed"
+# Every run with the cores it keeps busy, longest first. An smtbmc proof runs its base case
+# and its induction side by side, and a Verilator build uses two jobs, or four for the
+# top-level testbench when there are eight cores or more.
+top_jobs=2
+[ "$slots" -ge 8 ] && top_jobs=4
+jobs=(
+  "$top_jobs run_sva_top"
+  "1 run_proof arb_journal arb_journal order"
+  "2 run_proof secded secded"
+  "2 run_proof syst_walk syst_walk ratio_ask"
+  "2 run_proof syst_walk syst_walk ratio_bid"
+  "1 run_proof dec_ports dec_ports"
+  "2 sva_book"
+  "2 sva_syst_calendar"
+  "2 sva_syst_ratio"
+  "2 run_proof syst_walk syst_walk calendar_ask"
+  "2 run_proof syst_walk syst_walk calendar_bid"
+  "1 run_proof arb_journal arb_journal reach"
+  "2 run_proof syst_stale syst_stale calendar"
+  "2 run_proof syst_stale syst_stale ratio"
+  "1 run_proof csr_axil csr_axil"
+  "2 run_proof book_ops book_ops"
+  "1 run_proof arb_order arb_order"
+  "1 run_proof rx_ports rx_ports"
+)
+
+# Start jobs in list order while their cores fit
+results=$build/results
+rm -rf "$results"
+mkdir -p "$results"
+declare -A weight_of
+busy=0
+index=0
+started=$(date +%s)
+for job in "${jobs[@]}"; do
+  weight=${job%% *}
+  command=${job#* }
+  while [ $busy -gt 0 ] && [ $((busy + weight)) -gt "$slots" ]; do
+    wait -n -p done_pid
+    busy=$((busy - weight_of[$done_pid]))
+  done
+  # shellcheck disable=SC2086
+  $command >"$results/$(printf '%02d' $index)" &
+  weight_of[$!]=$weight
+  busy=$((busy + weight))
+  index=$((index + 1))
+done
+wait
+
+cat "$results"/* | tee "$build/results.txt"
+passed=$(grep -c '^PASS' "$build/results.txt")
+failed=$(grep -c '^FAIL' "$build/results.txt")
+echo "$passed passed, $failed failed in $(($(date +%s) - started)) s"
 [ "$failed" -eq 0 ]

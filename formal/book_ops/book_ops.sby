@@ -1,5 +1,6 @@
 [options]
 mode prove
+timeout 120
 depth 1
 
 [engines]

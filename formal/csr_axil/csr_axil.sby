@@ -1,5 +1,6 @@
 [options]
 mode prove
+timeout 120
 
 [engines]
 abc pdr

@@ -1,5 +1,6 @@
 [options]
 mode prove
+timeout 400
 
 [engines]
 abc pdr

@@ -5,7 +5,7 @@ ratio
 [options]
 mode prove
 depth 16
-timeout 600
+timeout 300
 
 [engines]
 smtbmc yices
