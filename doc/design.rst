@@ -90,6 +90,20 @@ In the ratio build the quantity normalisation adds two cycles between the
 operand arrival and the first cell, so ``head`` comes at issue + 9 (cycle 14),
 the first decision beat at cycle 16 and ``tail`` at issue + 28.
 
+``rft_arb`` reaches cycle 4 because a line head is compared with its channel
+while it is loaded, not when it is picked. In the cycle in which a message
+enters its line's head register (cycle 2 when the line is empty), its
+sequence is compared with E, E + 1 and C of its channel and with the sequence
+being retired in that cycle, and the flags are registered with the head. In
+cycle 3 the classifier picks among flags only. An apply on the channel in
+cycle 2 moves E to E + 1, and a retirement moves C, so the flags for both
+cases are already there. Any other change of the channel in cycle 2 (the
+first good frame, a snapshot start, a rewind or an expiry) holds both lines
+for one cycle while the flags are taken again, so the older head still goes
+first. Redo and drain entries are compared in the cycle in which they are
+picked. The order of the two heads is also decided a cycle early, for
+whichever pair of heads comes next.
+
 Jobs start again in the cycle after ``rollback_active`` falls. A job takes
 the validity of its instruments from the stale map as it stood at the start
 of its issue cycle and again when its mirror rows arrive, so a stale mark set
@@ -206,12 +220,20 @@ both are high.
    * - ``journal_applied``
      - bit i is set while the journal holds an applied entry of instrument i
    * - ``snap_write_valid``, ``snap_write_ready``, ``snap_write``
-     - both rows of an accepted snapshot, written to every copy in one slot
+     - both rows and S of an accepted snapshot, written to every copy in one
+       slot that a live apply leaves
    * - ``replay_valid``, ``replay_ready``, ``replay``
      - a buffered message replayed as final; takes slots that live applies
-       leave
+       and snapshot writes leave
    * - ``pool_push_valid``, ``pool_push``
      - a retired buffered entry for the replay pool
+   * - ``pool_push_now``, ``pool_push_now_instrument``
+     - an entry retires into the pool in this cycle and is pushed in the next
+   * - ``scan_valid``, ``scan_instrument``, ``scan_seq``, ``scan_done``
+     - the journal step of a replay, and its end once the instrument's last
+       buffered entry is converted
+   * - ``unfail_valid``, ``unfail_instrument``
+     - the back walk undid an entry that failed the integrity check
    * - ``touch_valid``, ``touch``
      - a row undone by a rollback, so that its spreads are recomputed
    * - ``mirror_read``, ``mirror_instrument``, ``mirror_rsp``
@@ -258,6 +280,113 @@ both are high.
    * - ``kill``
      - the job met an uncorrectable error; no decision, no write
 
+Decision unit
+-------------
+
+``rft_dec`` compares the head of every job with the spread's buy and sell
+thresholds in the cycle the head arrives (cycle 12) and registers the
+candidates. The thresholds are already in a register by then. ``rft_syst``
+hands the issued spread (``issue_valid``, ``issue_spread``) to ``rft_dec``,
+which delays it to two cycles before the head, decodes it to a one-hot select
+and loads both thresholds of that spread in the cycle before the head. We do
+this because a 64-way select indexed by ``head.spread`` in front of the
+compares was the slowest path of the unit. The assertion
+``threshold_aligned`` checks that the head is exactly
+``RFT_JOB_READ_DELAY + RFT_MIRROR_LAT`` + 2 cycles (4 in the ratio build)
+after its issue. In the next cycle the candidates are numbered, buy first, and
+checked against the squash windows. When the decision queue is empty and
+nothing of higher priority waits, the first live candidate goes straight into
+the output register, so the beat is on ``m_axis_dec`` in cycle 14. Every
+other live candidate goes into the 16-entry decision queue, which counts
+decisions waiting in the output register as well and drops what does not fit.
+
+A bad end on line A or B opens that line's squash window with the frame's
+tag. While it is open, every candidate and queued decision whose tag for the
+line is the squash tag or a later one is killed. Queued decisions keep their
+place with a kill bit and are discarded when they reach the head of the queue.
+The window stays open for 16 cycles, which covers a job issued just before the
+bad end, and for as long as ``rollback_active`` is high.
+
+The decision queue keeps its head and tail pointers as one-hot rings. Every
+slot is compared with the squash tags in parallel, and the head's data, tags
+and kill state are picked with the one-hot head pointer, so the squash compare
+no longer follows a 16-way select and no pointer bit drives every slot.
+
+Retracts
+~~~~~~~~
+
+Each line has a retract queue of two entries that is bypassed when it is
+empty. With ``m_axis_dec_tready`` high, line A's retract enters the output
+register in the cycle of the bad end and line B's in the same cycle or the
+next, so the beat is on the port by cycle 4 after the ``tlast`` beat.
+
+Under back-pressure we only keep the retracts that order entry needs. For
+each line the unit holds the tag of the open frame, taken from the frame start,
+and a flag that is set when a decision carrying that tag enters the output
+register. At the bad end the flag tells whether a decision of the frame has
+been presented. Anything of the frame still in the decision queue or the
+candidate stage is squashed, so a frame without the flag needs no retract.
+
+.. list-table:: Retract at a bad end
+   :header-rows: 1
+
+   * - line's retract queue
+     - decision presented
+     - retract
+   * - empty, output register free
+     - either
+     - enters the output register at once
+   * - empty, output register held
+     - either
+     - waits in the queue
+   * - not empty
+     - yes
+     - waits in the queue
+   * - not empty
+     - no
+     - left out
+
+A decision enters the output register only when both retract queues are
+empty, and a line never has two tagged frames without a verdict, so at most
+one waiting retract of a line has a presented decision. With the one that may
+have found the queue empty, two entries are enough for any ``tready`` pattern.
+The derivation is in the interface specification under "Retracts under
+back-pressure". The assertion ``retract_bound`` checks that every push finds a
+free entry and that a retract without a presented decision only enters an
+empty queue, and ``end_of_open_frame`` checks that every bad end belongs to the
+frame whose tag the unit holds.
+
+Result rows and ladder reads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every ladder of a job is written to the result RAMs at the tail, and the
+row's version, ladder validity, tags and written flag are flops beside the
+RAMs. A read request waits in a two-entry buffer whose head is always the same
+register, and the request carries a one-hot select of its spread that is
+decoded when it is accepted. The RAM address and the row-state select
+therefore come straight from flops and no net drives all 64 rows.
+
+.. list-table:: Ladder read pipeline
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - r
+     - the head request reads the RAMs and its row state and spread
+       definition are registered
+   * - r + 1
+     - the stale map is read for the legs and listed spread of that
+       definition, and the response register is loaded
+   * - r + 2
+     - the response is on ``ladder_rsp``
+
+The stale map is sampled when the response register is loaded rather than
+when the RAM is read, which moves the spread-table and stale-map lookups into
+different cycles. Both lie between the request and the response, which is
+what "at the time of the read" in the interface specification allows. The
+pending notification is held the same way, as an index and a one-hot select
+that picks its version, validity and tags.
+
 Book memories
 -------------
 
@@ -266,6 +395,108 @@ words. The master serves the update pipeline and mirror k serves job slot k.
 Slots are the legs in order and then the listed spread, so the calendar build
 has four copies and the ratio build five. Every write goes to every copy in
 the same cycle.
+
+Snapshots and replay
+--------------------
+
+Snapshot messages are held in a frame FIFO in ``rft_recov_snap`` until their
+frame ends good, and the checker then walks them at one message per cycle.
+Each well-formed snapshot is decided in ``rft_recov`` as soon as the checker
+presents it. We only stop deciding while a rollback runs (E is being rewound)
+and while an accepted snapshot waits for its write slot in the book. The FIFO
+depth, ``2 ** $clog2(journal_depth / 2 + 32)``, covers the longest rollback at
+the line's highest message rate, with room left for frame-end markers.
+
+An accepted snapshot is written to every book copy at once, and the job
+(instrument and S) goes into a replay queue as deep as the instrument count.
+A snapshot for an instrument whose replay is queued or running is ignored,
+so the queue can never fill. Replays run one at a time from the queue head,
+walking the instrument's pool list. In the book a snapshot write takes a free
+slot ahead of a replay, so that a long replay never holds decisions back.
+
+A gap expiry on the channel or a stale request for the instrument cancels a
+replay. The running one is abandoned at once. A queued one is marked and
+dropped when it reaches the head, and until then a new snapshot for that
+instrument waits, so that the queue never holds two jobs for it.
+
+The pool also sweeps its ring at one slot per cycle, reading a second copy
+of the owner RAM. An entry that has fallen more than 2^30 behind its
+channel's C is marked dragged and counted as a pool discard. It stays in its
+list and in the ring, and a walk skips it like an entry at or below S. Every
+discard of a full pool is counted too, consumed entries included, except a
+slot that the sweep has already counted.
+
+For example, with four instruments that each have 256 buffered messages in the
+pool and whose snapshots arrive back to back, the first is valid about 280
+cycles after its snapshot, and each of the others waits for the replays ahead
+of it.
+
+Kept snapshot sequences
+-----------------------
+
+The book keeps the S of the last snapshot written for each instrument in a
+256-entry RAM with a kept flag per instrument. The RAM is read with the
+master for every apply, and an apply of a valid instrument with a sequence at
+or below its kept S is journaled as held (``RFT_JOURNAL_HELD``) and leaves the
+book alone. Held entries are rewound by a rollback like applied ones, count as
+applied for the snapshot refusal and go to the replay pool when they retire
+while their instrument is stale. In the cycles without an apply a sweep reads
+the next instrument and drops its kept flag once C of its channel has passed
+the kept S, so no comparison spans more than 2^31. Note that every apply has a
+sequence at or above C, so keeping S a little longer than needed changes
+nothing.
+
+Replay into the journal
+-----------------------
+
+When the pool walk of a replay has finished, ``rft_recov`` asks the book to
+scan the journal (``scan_valid`` with the instrument and S). The journal reads
+one entry per cycle from its oldest entry to its newest written one. The scan
+shares the entry RAM's read port with the retirement prefetch and takes it
+first. Each buffered entry of the instrument above S is held and enters the
+update pipeline as a replay in a free slot. Its outcome comes back from stage
+3. An entry that applied is marked converted, and the word that it overwrote
+goes into a RAM of its own, so that an undo can restore it. An entry that
+failed the integrity check is marked failed. The marks are flops per journal
+index and are cleared when the slot is written again. A converted entry reads
+as applied for the undo, the snapshot refusal and retirement, and it retires
+as final, never into the pool.
+
+Three orderings need care.
+
+* The pool walk does not finish in a cycle in which the journal retires an
+  entry of the same instrument into the pool (``pool_push_now``), because that
+  entry reaches the pool one cycle later. From the first scan cycle on, the
+  head never retires an entry that the scan has not passed or whose
+  conversion is still in the pipeline. Retirement only waits while the scan
+  waits for a book slot.
+* The scan finishes once it has passed every written entry, with no
+  conversion in flight and no apply of the instrument on its way to the
+  journal. In that cycle and the next the book already treats the instrument
+  as valid at its entry stage, so that a live apply entering then is applied
+  and not buffered behind the replay. ``rft_recov`` clears the stale bit on
+  ``scan_done``.
+* The first conversion that fails stops the scan, and a conversion right
+  behind it in the pipeline leaves its entry buffered and the book alone. The
+  stale request of the failure then cancels the replay.
+
+The scan pauses while a rollback runs. If the walk starts at or before the
+oldest entry that the scan has not finished with, the scan resumes from the
+walk's first entry, because the forward walk writes that range again.
+Undoing a converted entry raises a stale request with the integrity cause,
+which cancels the replay (or makes the instrument stale again if the replay
+has ended) and raises F to C - 1.
+
+For example, with X stale and its entries 10 to 12 buffered in an open frame,
+a snapshot with S = 10 replays nothing from the pool. The scan then converts
+11 and 12 in place, and X turns valid once the conversion of 12 has landed. If the frame later ends bad, the back walk undoes 12 and 11 with their
+saved words and X goes stale again.
+
+An integrity failure also marks its instrument stale, and the back walk
+reports every failed entry that it undoes (``unfail_valid``). ``rft_recov``
+then clears the mark, unless a gap expiry or a double-bit error has marked the
+instrument since. Those two causes set a sticky bit per instrument, which is
+cleared when the instrument turns valid.
 
 Error injection
 ---------------

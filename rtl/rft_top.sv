@@ -167,6 +167,14 @@ module rft_top
   logic                                                         pool_push_valid;
   rft_cls_t                                                     pool_push;
   logic                                                         touch_valid;
+  logic                                                         unfail_valid;
+  logic                                                         pool_push_now;
+  logic               [         RFT_INST_W-1:0]                 pool_push_now_instrument;
+  logic                                                         scan_valid;
+  logic               [         RFT_INST_W-1:0]                 scan_instrument;
+  logic               [          RFT_SEQ_W-1:0]                 scan_seq;
+  logic                                                         scan_done;
+  logic               [         RFT_INST_W-1:0]                 unfail_instrument;
   rft_cls_t                                                     touch;
   rft_tags_t                                                    spec_tags;
 
@@ -174,6 +182,8 @@ module rft_top
   logic               [              SLOTS-1:0]                 mirror_read;
   logic               [              SLOTS-1:0][RFT_INST_W-1:0] mirror_instrument;
   rft_mirror_rsp_t    [              SLOTS-1:0]                 mirror_rsp;
+  logic                                                         issue_valid;
+  logic               [       RFT_SPREAD_W-1:0]                 issue_spread;
   logic                                                         head_valid;
   rft_head_t                                                    head;
   logic                                                         tail_valid;
@@ -336,6 +346,7 @@ module rft_top
       .clk(clk),
       .rst_n(rst_n),
       .regs(regs),
+      .channel_state(channel_state),
       .cls_valid(cls_valid),
       .cls_ready(cls_ready),
       .cls(cls),
@@ -376,6 +387,14 @@ module rft_top
       .pool_push(pool_push),
       .touch_valid(touch_valid),
       .touch(touch),
+      .unfail_valid(unfail_valid),
+      .unfail_instrument(unfail_instrument),
+      .pool_push_now(pool_push_now),
+      .pool_push_now_instrument(pool_push_now_instrument),
+      .scan_valid(scan_valid),
+      .scan_instrument(scan_instrument),
+      .scan_seq(scan_seq),
+      .scan_done(scan_done),
       .mirror_read(mirror_read),
       .mirror_instrument(mirror_instrument),
       .mirror_rsp(mirror_rsp),
@@ -421,6 +440,8 @@ module rft_top
       .stale_event_valid(stale_event_valid),
       .stale_event(stale_event),
       .journal_applied(journal_applied),
+      .unfail_valid(unfail_valid),
+      .unfail_instrument(unfail_instrument),
       .snap_write_valid(snap_write_valid),
       .snap_write_ready(snap_write_ready),
       .snap_write(snap_write),
@@ -429,6 +450,12 @@ module rft_top
       .replay(replay),
       .pool_push_valid(pool_push_valid),
       .pool_push(pool_push),
+      .pool_push_now(pool_push_now),
+      .pool_push_now_instrument(pool_push_now_instrument),
+      .scan_valid(scan_valid),
+      .scan_instrument(scan_instrument),
+      .scan_seq(scan_seq),
+      .scan_done(scan_done),
       .counts(recov_counts)
   );
 
@@ -454,6 +481,8 @@ module rft_top
       .mirror_read(mirror_read),
       .mirror_instrument(mirror_instrument),
       .mirror_rsp(mirror_rsp),
+      .issue_valid(issue_valid),
+      .issue_spread(issue_spread),
       .head_valid(head_valid),
       .head(head),
       .tail_valid(tail_valid),
@@ -479,6 +508,8 @@ module rft_top
       .b_start(rx_b_start),
       .b_end_valid(line_b_end_valid),
       .b_end(line_b_end),
+      .issue_valid(issue_valid),
+      .issue_spread(issue_spread),
       .head_valid(head_valid),
       .head(head),
       .tail_valid(tail_valid),
