@@ -27,17 +27,17 @@ module rft_arb_chain_check
   logic taken;
   assign taken = cls_valid && cls_ready && cls.cls == RFT_CLS_APPLY;
 
-  logic [CHANNELS-1:0]            restart;
-  logic [CHANNELS-1:0]            restart_q;
-  logic [CHANNELS-1:0]            known_q;
-  logic [CHANNELS-1:0][SEQ_W-1:0] top_q;
+  logic [CHANNELS-1:0]              restart;
+  logic [CHANNELS-1:0]              restart_q;
+  logic [CHANNELS-1:0]              known_q;
+  logic [CHANNELS-1:0][  SEQ_W-1:0] top_q;
   logic [CHANNELS-1:0][COUNT_W-1:0] length_q;
-  logic [CHANNELS-1:0]            apply_ok;
-  logic [CHANNELS-1:0]            rewind_ok;
+  logic [CHANNELS-1:0]              apply_ok;
+  logic [CHANNELS-1:0]              rewind_ok;
 
   // A snapshot start, an expiry or a rewind held at R + 1 moves E on purpose, so the run starts
   // again after one. An apply taken in the cycle after it was classified against the old E.
-  logic [CHANNELS-1:0][SEQ_W-1:0] below_floor;
+  logic [CHANNELS-1:0][  SEQ_W-1:0] below_floor;
 
   always_comb begin
     for (int unsigned c = 0; c < CHANNELS; c++) begin

@@ -3,14 +3,14 @@
 module rft_rx_formal
   import rft_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input rft_regs_t             regs,
-    input logic [RFT_AXIS_W-1:0] s_axis_tdata,
-    input logic [RFT_KEEP_W-1:0] s_axis_tkeep,
-    input logic                  s_axis_tvalid,
-    input logic                  s_axis_tlast,
-    input logic                  s_axis_tuser
+    input logic                       clk,
+    input logic                       rst_n,
+    input rft_regs_t                  regs,
+    input logic      [RFT_AXIS_W-1:0] s_axis_tdata,
+    input logic      [RFT_KEEP_W-1:0] s_axis_tkeep,
+    input logic                       s_axis_tvalid,
+    input logic                       s_axis_tlast,
+    input logic                       s_axis_tuser
 );
 
   localparam rft_cfg_t CFG = '{

@@ -5,14 +5,14 @@ module rft_syst_stale_check
 #(
     parameter rft_cfg_t CFG = RFT_CFG_CALENDAR
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input rft_regs_t                            regs,
-    input logic       [RFT_INSTRUMENTS_MAX-1:0] stale,
-    input logic                                 issue_valid,
-    input logic       [       RFT_SPREAD_W-1:0] issue_spread,
-    input logic                                 tail_valid,
-    input rft_tail_t                            tail
+    input logic                                clk,
+    input logic                                rst_n,
+    input rft_regs_t                           regs,
+    input logic      [RFT_INSTRUMENTS_MAX-1:0] stale,
+    input logic                                issue_valid,
+    input logic      [       RFT_SPREAD_W-1:0] issue_spread,
+    input logic                                tail_valid,
+    input rft_tail_t                           tail
 );
 
   // Cycles from issue to the rows at the first cell, and to the tail
@@ -25,7 +25,7 @@ module rft_syst_stale_check
     logic [RFT_LEGS_MAX-1:0] used;
     logic                    legs_stale;
     logic                    listed_stale;
-    logic [RFT_KINDS-1:0]    kinds;
+    logic [   RFT_KINDS-1:0] kinds;
     for (int unsigned k = 0; k < RFT_LEGS_MAX; k++) begin
       used[k] = k < CFG.legs && (!CFG.ratio_build || definition.ratio[k] != '0);
     end
@@ -55,11 +55,11 @@ module rft_syst_stale_check
   endfunction
 
   // Jobs in flight, one slot per cycle since issue
-  logic            [RFT_INSTRUMENTS_MAX-1:0] stale_q;
-  logic            [         TAIL_DELAY-1:0] job_q;
-  rft_spread_def_t [         TAIL_DELAY-1:0] definition_q;
+  logic            [RFT_INSTRUMENTS_MAX-1:0]                stale_q;
+  logic            [         TAIL_DELAY-1:0]                job_q;
+  rft_spread_def_t [         TAIL_DELAY-1:0]                definition_q;
   logic            [         TAIL_DELAY-1:0][RFT_KINDS-1:0] banned_q;
-  logic            [          RFT_KINDS-1:0] banned_late;
+  logic            [          RFT_KINDS-1:0]                banned_late;
 
   assign banned_late = ruled_out(definition_q[ROWS_DELAY-1], stale);
 

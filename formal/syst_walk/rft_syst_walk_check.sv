@@ -20,8 +20,8 @@ module rft_syst_walk_check
   localparam int unsigned WINDOW = 2 * LEVELS + 4;
 
   // Widen to the shared forms
-  rft_check_legs_t               legs;
-  rft_ladder_t                   out;
+  rft_check_legs_t                    legs;
+  rft_ladder_t                        out;
   logic            [RFT_LEGS_MAX-1:0] used;
   logic            [RFT_LEGS_MAX-1:0] negate;
 

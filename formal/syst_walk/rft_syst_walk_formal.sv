@@ -77,9 +77,9 @@ module rft_syst_walk_formal
       .ladder(consolidated)
   );
 
-  // Stepping stones for the induction, one per cell of the walk and step of the merge.
-  // Each one only looks two cycles back, so the solver never has to add up a whole
-  // ladder at once. They are proof aids and are not bound into the testbenches.
+  // Helper assertions for the induction, one set per walk cell and merge step. Each looks
+  // only two cycles back, so no step has to add up more than one cell's legs. Only the
+  // proof uses them.
 `ifdef FORMAL
   localparam int unsigned WINDOW = 2 * LEVELS + 4;
 
@@ -108,12 +108,12 @@ module rft_syst_walk_formal
 
   // Either nothing to compare or a strictly ahead of b
   function automatic logic leads(input logic ask, input rft_ladder_level_t a,
-                                  input rft_ladder_level_t b);
+                                 input rft_ladder_level_t b);
     return b.quantity == '0 || (a.quantity != '0 && ahead_of(ask, a.price, b.price));
   endfunction
 
-  logic [1:0][WINDOW-1:0] walk_history;
-  logic      [WINDOW-1:0] cons_history;
+  logic [       1:0][WINDOW-1:0] walk_history;
+  logic [WINDOW-1:0]             cons_history;
 
   assign walk_history = {u_walk_check.ask_history_q, u_walk_check.bid_history_q};
   assign cons_history = u_cons_check.history_q;
@@ -131,11 +131,11 @@ module rft_syst_walk_formal
     for (genvar k = 1; k < LEVELS; k++) begin : g_cell
       localparam int unsigned DEPTH = LEVELS - k;
 
-      logic [INPUTS-1:0][DEPTH-1:0][LEVEL_W-1:0] front;
-      logic [INPUTS-1:0]                         active_in;
-      rft_check_legs_t                           front_legs;
-      rft_ladder_t                               emitted_so_far;
-      logic                                      front_formed;
+      logic            [INPUTS-1:0][DEPTH-1:0][LEVEL_W-1:0] front;
+      logic            [INPUTS-1:0]                         active_in;
+      rft_check_legs_t                                      front_legs;
+      rft_ladder_t                                          emitted_so_far;
+      logic                                                 front_formed;
 
       assign front = u_walk.g_cell[k].front;
       assign active_in = u_walk.g_cell[k].active_in;
@@ -149,20 +149,19 @@ module rft_syst_walk_formal
           end
         end
         emitted_so_far = '0;
-        for (int unsigned j = 0; j + 1 < k + 1; j++) begin
+        for (int unsigned j = 0; j < k; j++) begin
           emitted_so_far[j] = u_walk.emitted[emitted_offset(k-1)+j];
         end
       end
 
-      assign front_formed = inputs_formed(1'(side), front_legs, RFT_LEGS_MAX'(active_in),
-                                          RFT_LEGS_MAX'(NEGATE));
+      assign front_formed = inputs_formed(
+          1'(side), front_legs, RFT_LEGS_MAX'(active_in), RFT_LEGS_MAX'(NEGATE)
+      );
 
       always_comb begin
         if (rst_n && walk_history[side][2*k-1]) begin
           cell_front_formed : assert (u_walk.g_cell[k].done_in || front_formed);
           cell_level_behind : assert (leads(1'(side), step_q[k-1], u_walk.g_cell[k].level));
-        end
-        if (rst_n && walk_history[side][2*k-1]) begin
           cell_emitted_formed : assert (ladder_formed(1'(side), emitted_so_far));
         end
       end
@@ -175,11 +174,11 @@ module rft_syst_walk_formal
     localparam int unsigned QUEUE_DEPTH = queue_depth(m);
     localparam int unsigned LISTED_DEPTH = LEVELS - m;
 
-    rft_ladder_t queue_ladder;
-    rft_ladder_t listed_ladder;
-    rft_ladder_t merged_ladder;
-    logic        queue_ahead;
-    logic        queue_prefix;
+    rft_ladder_t       queue_ladder;
+    rft_ladder_t       listed_ladder;
+    rft_ladder_t       merged_ladder;
+    logic              queue_ahead;
+    logic              queue_prefix;
 
     // Next implied level, the walk's cell m + 1 in this cycle
     rft_ladder_level_t next_level;
@@ -202,7 +201,8 @@ module rft_syst_walk_formal
       end
       listed_ladder = '0;
       for (int unsigned i = 0; i < LISTED_DEPTH; i++) begin
-        listed_ladder[i].price = RFT_IPRICE_W'($signed(u_merge.listed_left[listed_offset(m)+i].price));
+        listed_ladder[i].price =
+            RFT_IPRICE_W'($signed(u_merge.listed_left[listed_offset(m)+i].price));
         listed_ladder[i].quantity = u_merge.listed_left[listed_offset(m)+i].quantity;
       end
       merged_ladder = '0;
