@@ -5,18 +5,18 @@ module rft_arb_journal_formal
   import rft_pkg::*;
   import rft_book_pkg::*;
 (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input rft_regs_t                            regs,
-    input logic       [                    1:0] start_want,
-    input logic       [                    1:0] msg_want,
-    input rft_msg_t   [                    1:0] msg_body,
-    input logic       [                    1:0] end_want,
-    input logic       [                    1:0] end_good,
-    input rft_journal_kind_e                    apply_kind,
-    input rft_level_t                           saved,
-    input logic                                 other_op,
-    input logic       [RFT_INSTRUMENTS_MAX-1:0] stale
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input rft_regs_t                                   regs,
+    input logic              [                    1:0] start_want,
+    input logic              [                    1:0] msg_want,
+    input rft_msg_t          [                    1:0] msg_body,
+    input logic              [                    1:0] end_want,
+    input logic              [                    1:0] end_good,
+    input rft_journal_kind_e                           apply_kind,
+    input rft_level_t                                  saved,
+    input logic                                        other_op,
+    input logic              [RFT_INSTRUMENTS_MAX-1:0] stale
 );
 
   localparam rft_cfg_t CFG = '{
@@ -49,17 +49,17 @@ module rft_arb_journal_formal
   // within one rollback, which no real line can do with the full tag width.
   localparam int unsigned FRAME_CYCLES = 10;
 
-  logic             [1:0][           3:0] since_start_q;
-  logic             [1:0]                 open_q;
-  logic             [1:0][     TAG_W-1:0] tag_q;
-  logic             [1:0][           1:0] spacing_q;
-  logic             [1:0]                 rx_start_valid;
-  rft_frame_start_t [1:0]                 rx_start;
-  logic             [1:0]                 rx_msg_valid;
-  rft_rx_msg_t      [1:0]                 rx_msg;
-  logic             [1:0]                 rx_end_valid;
-  rft_frame_end_t   [1:0]                 rx_end;
-  logic             [1:0][     TAG_W-1:0] next_tag;
+  logic             [1:0][      3:0] since_start_q;
+  logic             [1:0]            open_q;
+  logic             [1:0][TAG_W-1:0] tag_q;
+  logic             [1:0][      1:0] spacing_q;
+  logic             [1:0]            rx_start_valid;
+  rft_frame_start_t [1:0]            rx_start;
+  logic             [1:0]            rx_msg_valid;
+  rft_rx_msg_t      [1:0]            rx_msg;
+  logic             [1:0]            rx_end_valid;
+  rft_frame_end_t   [1:0]            rx_end;
+  logic             [1:0][TAG_W-1:0] next_tag;
 
   always_comb begin
     for (int unsigned line = 0; line < 2; line++) begin
@@ -102,13 +102,13 @@ module rft_arb_journal_formal
   end
 
   // Frame kills
-  logic                 kill_valid;
-  logic                 kill_full;
-  logic                 kill_line;
-  logic [RFT_TAG_W-1:0] kill_tag;
-  logic [1:0]           line_msg_valid;
-  logic [1:0]           line_end_valid;
-  rft_frame_end_t [1:0] line_end;
+  logic                           kill_valid;
+  logic                           kill_full;
+  logic                           kill_line;
+  logic           [RFT_TAG_W-1:0] kill_tag;
+  logic           [          1:0] line_msg_valid;
+  logic           [          1:0] line_end_valid;
+  rft_frame_end_t [          1:0] line_end;
 
   for (genvar line = 0; line < 2; line++) begin : g_kill
     rft_frame_kill u_kill (
@@ -224,22 +224,39 @@ module rft_arb_journal_formal
   always_ff @(posedge clk) write_cls_q <= {write_cls_q[1:0], cls};
 
   always_comb begin
-    write_entry.cls = write_cls_q[2];
-    write_entry.kind = (write_cls_q[2].cls == RFT_CLS_APPLY) ? apply_kind : RFT_JOURNAL_SHADOW;
+    write_entry.cls   = write_cls_q[2];
+    write_entry.kind  = (write_cls_q[2].cls == RFT_CLS_APPLY) ? apply_kind : RFT_JOURNAL_SHADOW;
     write_entry.saved = saved;
   end
 
   assign pipe_idle = !take && !undo_valid && busy_q == '0;
 
-  always_comb assume (apply_kind != RFT_JOURNAL_SHADOW);
+  always_comb begin
+    assume (apply_kind inside {RFT_JOURNAL_APPLIED, RFT_JOURNAL_BUFFERED, RFT_JOURNAL_FAILED,
+                               RFT_JOURNAL_HELD});
+  end
 
-  logic                                 pool_push_valid;
-  rft_cls_t                             pool_push;
-  rft_tags_t                            spec_tags;
-  logic     [RFT_INSTRUMENTS_MAX-1:0] journal_applied;
-  logic                                 rollback_start;
-  logic                                 touch_valid;
-  rft_cls_t                             touch;
+  logic                                pool_push_valid;
+  rft_cls_t                            pool_push;
+  rft_tags_t                           spec_tags;
+  logic      [RFT_INSTRUMENTS_MAX-1:0] journal_applied;
+  logic                                rollback_start;
+  logic                                touch_valid;
+  rft_cls_t                            touch;
+
+  // Replay into the journal stays idle, since no snapshot arrives
+  logic                                unfail_valid;
+  logic      [         RFT_INST_W-1:0] unfail_instrument;
+  logic                                scan_start;
+  logic                                scan_finish;
+  logic                                scan_done;
+  logic                                convert_valid;
+  rft_msg_t                            convert;
+  logic      [                    1:0] convert_index;
+  logic                                undo_converted_valid;
+  logic      [         RFT_INST_W-1:0] undo_converted_instrument;
+  logic                                pool_push_now;
+  logic      [         RFT_INST_W-1:0] pool_push_now_instrument;
 
   rft_book_journal #(
       .CFG(CFG)
@@ -287,9 +304,32 @@ module rft_arb_journal_formal
       .rewind(rewind),
       .touch_valid(touch_valid),
       .touch(touch),
+      .unfail_valid(unfail_valid),
+      .unfail_instrument(unfail_instrument),
       .redo_valid(redo_valid),
       .redo_ready(redo_ready),
-      .redo(redo)
+      .redo(redo),
+      .scan_valid(1'b0),
+      .scan_instrument('0),
+      .scan_seq('0),
+      .scan_pipe_busy(1'b0),
+      .scan_stopped(1'b0),
+      .scan_start(scan_start),
+      .scan_finish(scan_finish),
+      .scan_done(scan_done),
+      .convert_valid(convert_valid),
+      .convert_ready(1'b0),
+      .convert(convert),
+      .convert_index(convert_index),
+      .converted_valid(1'b0),
+      .converted_index('0),
+      .converted_applied(1'b0),
+      .converted_instrument('0),
+      .converted_saved('0),
+      .undo_converted_valid(undo_converted_valid),
+      .undo_converted_instrument(undo_converted_instrument),
+      .pool_push_now(pool_push_now),
+      .pool_push_now_instrument(pool_push_now_instrument)
   );
 
   rft_arb_chain_check #(

@@ -42,14 +42,16 @@ module rft_syst_stale_formal
     input rft_mirror_rsp_t  [              SLOTS-1:0] mirror_rsp
 );
 
-  logic                                  started = 1'b0;
-  logic             [SLOTS-1:0]          mirror_read;
-  logic             [SLOTS-1:0][RFT_INST_W-1:0] mirror_instrument;
-  logic                                  head_valid;
-  rft_head_t                             head;
-  logic                                  tail_valid;
-  rft_tail_t                             tail;
-  rft_syst_counts_t                      counts;
+  logic                                                started = 1'b0;
+  logic             [       SLOTS-1:0]                 mirror_read;
+  logic             [       SLOTS-1:0][RFT_INST_W-1:0] mirror_instrument;
+  logic                                                issue_valid;
+  logic             [RFT_SPREAD_W-1:0]                 issue_spread;
+  logic                                                head_valid;
+  rft_head_t                                           head;
+  logic                                                tail_valid;
+  rft_tail_t                                           tail;
+  rft_syst_counts_t                                    counts;
 
   // Start in reset
   always_ff @(posedge clk) started <= 1'b1;
@@ -77,6 +79,8 @@ module rft_syst_stale_formal
       .mirror_read(mirror_read),
       .mirror_instrument(mirror_instrument),
       .mirror_rsp(mirror_rsp),
+      .issue_valid(issue_valid),
+      .issue_spread(issue_spread),
       .head_valid(head_valid),
       .head(head),
       .tail_valid(tail_valid),
@@ -91,8 +95,8 @@ module rft_syst_stale_formal
       .rst_n(rst_n),
       .regs(regs),
       .stale(stale),
-      .issue_valid(u_syst.issue_valid),
-      .issue_spread(u_syst.issue_spread),
+      .issue_valid(issue_valid),
+      .issue_spread(issue_spread),
       .tail_valid(tail_valid),
       .tail(tail)
   );
