@@ -8,6 +8,13 @@ slots=${FORMAL_JOBS:-$(nproc)}
 export TMPDIR=${TMPDIR:-/tmp}
 mkdir -p "$build"
 
+for tool in sby yosys yosys-abc yices-smt2 bitwuzla verilator; do
+  if ! command -v "$tool" >/dev/null; then
+    echo "FAIL missing tool: $tool"
+    exit 1
+  fi
+done
+
 # Engine and depth of a proof, read back from its resolved configuration
 describe_proof() {
   local config=$1 engine mode depth
