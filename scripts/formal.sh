@@ -123,7 +123,7 @@ run_sva_top() {
   printf '%s 1\n' first_cycle reset_mid backpressure random ab_dup bad_frame seq_wrap journal_full \
     tag_reuse >"$top_build/tests.list"
   timeout 1800 make -C "$root/dv/tb" run FILELIST="${top_build#"$root"/}/files.f" BUILD="$top_build" \
-    LIST="$top_build/tests.list" JOBS="$top_jobs" >"$build/sva_top.log" 2>&1
+    LIST="$top_build/tests.list" JOBS=2 >"$build/sva_top.log" 2>&1
   if [ ! -x "$top_build/obj/Vrft_tb_top" ] || grep -q '%Error' "$top_build/build.log"; then
     echo "FAIL sva_top (build); see $top_build/build.log"
     return
@@ -141,24 +141,22 @@ run_sva_top() {
   done <"$top_build/tests.list"
 }
 
-# Every run with the cores it keeps busy, longest first. An smtbmc proof runs its base case
-# and its induction side by side, and a Verilator build uses two jobs, or four for the
-# top-level testbench when there are eight cores or more.
-top_jobs=2
-[ "$slots" -ge 8 ] && top_jobs=4
+# Every run with the cores it keeps busy. An smtbmc proof runs its base case and its
+# induction side by side, and a Verilator build uses two jobs. The top-level build is
+# the longest run, so it starts first, and the unit builds follow before the proofs.
 jobs=(
-  "$top_jobs run_sva_top"
+  "2 run_sva_top"
   "1 run_proof arb_journal arb_journal order"
-  "2 run_proof secded secded"
-  "2 run_proof syst_walk syst_walk ratio_ask"
-  "2 run_proof syst_walk syst_walk ratio_bid"
-  "1 run_proof dec_ports dec_ports"
-  "2 sva_book"
-  "2 sva_syst_calendar"
   "2 sva_syst_ratio"
+  "2 sva_syst_calendar"
+  "2 sva_book"
+  "2 run_proof secded secded"
+  "2 run_proof syst_walk syst_walk ratio_bid"
+  "2 run_proof syst_walk syst_walk ratio_ask"
+  "1 run_proof arb_journal arb_journal reach"
+  "1 run_proof dec_ports dec_ports"
   "2 run_proof syst_walk syst_walk calendar_ask"
   "2 run_proof syst_walk syst_walk calendar_bid"
-  "1 run_proof arb_journal arb_journal reach"
   "2 run_proof syst_stale syst_stale calendar"
   "2 run_proof syst_stale syst_stale ratio"
   "1 run_proof csr_axil csr_axil"
