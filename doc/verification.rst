@@ -189,25 +189,31 @@ Formal proofs
 -------------
 
 ``make formal`` runs every SymbiYosys proof below at the small size (3 levels,
-4 instruments, 2 spreads and one or two channels), then runs the unit testbenches of
-rft_book and rft_syst and four top-level tests (first_cycle, reset_mid,
-backpressure, random) with the same properties bound in as concurrent SVA. It
-prints one ``PASS`` or ``FAIL`` line per run and a final count, and it fails
-if any proof fails or is left undecided. Each proof lives in its own folder
-under ``formal/`` with a harness, a checker and a ``.sby`` file, and its output
-goes to ``build/formal/``.
+4 instruments, 2 spreads and one or two channels), then the unit testbenches
+of rft_book and rft_syst and nine top-level tests with the same properties
+bound in as concurrent SVA. The runs go in parallel, as many at a time as the
+machine has cores (``FORMAL_JOBS`` sets fewer). An smtbmc proof counts as two
+cores because it runs its base case and its induction side by side, and so does
+a Verilator build. Every proof has a time limit in its ``.sby`` file, and a
+proof that reaches it fails, as does one that ends undecided. The script prints
+one ``PASS`` or ``FAIL`` line per run with the engine, the depth and the time,
+then a final count with the wall time, and it fails if any run fails. Each
+proof lives in its own folder under ``formal/`` with a harness, a checker and a
+``.sby`` file, and its output goes to ``build/formal/``.
 
 Yosys reads only single-expression assertions, so every property is written
 once in a checker module, as an immediate assertion under ``FORMAL`` and as a
 concurrent assertion with ``|->`` for Verilator. The checkers sit outside the
-RTL and are attached with ``bind`` (``formal/bind/``) for simulation.
+RTL and are attached with ``bind`` (``formal/bind/``) for simulation. The
+ladder order rules live in one package, ``formal/common/rft_order_check_pkg.sv``,
+which both ladder checkers import.
 
 .. list-table:: Proofs
    :header-rows: 1
 
    * - proof
      - what it covers
-     - depth
+     - engine and depth
      - what it leaves out
    * - book_ops
      - rft_book_ops on a 3-level bid or ask side, with all 32-bit prices and
@@ -217,7 +223,7 @@ RTL and are attached with ``bind`` (``formal/bind/``) for simulation.
        table describes, and that row is ordered with positive quantities
        above its empty levels. Undoing it with the saved word restores the
        row exactly.
-     - unbounded (combinational, k-induction)
+     - smtbmc yices, combinational, so k-induction at depth 1 is complete
      - Rows that are not well formed, the pipeline and forwarding in rft_book,
        and the journal walk that chooses which word to undo.
    * - secded
@@ -225,30 +231,47 @@ RTL and are attached with ``bind`` (``formal/bind/``) for simulation.
        unchanged with no flag, every single flipped bit of the 72 is corrected
        and flagged as corrected, and every pair of distinct flipped bits is
        flagged uncorrectable.
-     - unbounded (combinational, k-induction)
+     - smtbmc bitwuzla, combinational, k-induction at depth 1
      - Three or more flipped bits, which the code cannot detect reliably.
    * - syst_walk (four tasks)
      - rft_syst_walk feeding rft_syst_merge at 3 levels, the calendar form
        (two legs, 32-bit prices, leg 1 negated) and the ratio form (three legs,
-       36-bit prices, any set of active legs), bid and ask. Whenever every
-       input ladder has been ordered on one side with positive quantities
-       above its empty levels for a whole window of ten cycles, the implied
-       ladder and the consolidated ladder are strictly ordered on that side
-       with positive quantities above their empty levels. The pipeline starts
-       from any state after reset, and every other input is free.
-     - unbounded (k-induction at depth 14) for the calendar tasks. The two
-       ratio tasks end undecided at their 600-second limit, in the base case
-       at step 11, so they are counted as failures.
+       any set of active legs), bid and ask. Whenever every input ladder has
+       been ordered on one side with positive quantities above its empty
+       levels for a whole window of ten cycles, the implied ladder and the
+       consolidated ladder are strictly ordered on that side with positive
+       quantities above their empty levels. The pipeline starts from any
+       state after reset, and every other input is free.
+     - smtbmc bitwuzla, k-induction at depth 4 with helper assertions
      - Ladder contents (quantities and prices against the enumeration rule),
        the normalisation in the ratio build, and the job scheduling around
-       the array. Ratio prices are limited to 34 bits, which covers every leg
-       price times a ratio of 3.
+       the array. The ratio tasks take 16-bit leg prices instead of 36.
+   * - syst_stale (calendar and ratio)
+     - The whole of rft_syst with every input free and reset at any time. A
+       ladder that leaves the tail marked valid uses no instrument that was
+       stale in the cycle before its job issued or in the cycle its rows
+       reached the first cell. The instruments are the used legs (ratio not 0
+       in the ratio build), with the listed spread for a consolidated ladder,
+       and the listed spread and the other leg for an implied-out ladder. A
+       spread without a used leg has no valid ladder, the ratio build marks no
+       implied-out ladder valid, and every issued job leaves the tail exactly
+       once at its fixed latency.
+     - smtbmc yices, k-induction at depth 16
+     - The other validity rules (listed enable, kill on an uncorrectable row),
+       that a ladder is valid whenever it may be, and the stale check of the
+       ladder read port.
+   * - rx_ports
+     - rft_rx as a market-data and as a snapshot receiver, every input free
+       and reset at any time. ``s_axis_tready`` is low in reset and high from
+       the first clock edge after it.
+     - abc pdr, unbounded
+     - Everything behind the input register.
    * - csr_axil
      - rft_csr's AXI4-Lite port with every input free and reset asserted at
        any time. No ready or response valid is high in reset, a write or read
        response is held with a stable payload until it is taken, and no
        response is given without an accepted request.
-     - unbounded (abc pdr)
+     - abc pdr, unbounded
      - Register contents and side effects, and the top-of-book path beyond its
        handshake.
    * - arb_order
@@ -258,24 +281,119 @@ RTL and are attached with ``bind`` (``formal/bind/``) for simulation.
        applied one of its channel. The chain restarts at reset, a rewind, a
        snapshot start or an expiry, and in the cycle after one, because a
        message classified in that cycle saw the old E.
-     - unbounded (abc pdr)
-     - More than one channel, the classes other than apply, and whether E
-       after a rewind or expiry is the right value. A sequence applied again
-       after a rewind is allowed, since the rollback undid it.
+     - abc pdr, unbounded
+     - More than one channel, the classes other than apply, and the value of E
+       after a rewind or expiry (arb_journal checks the rewind).
+   * - arb_journal (order and reach)
+     - rft_arb with the undo journal of rft_book and both frame kills, one
+       channel, 4-bit sequences, 3-bit tags and a journal of 4 entries. Lines
+       A and B open, fill and end frames with free contents and verdicts, so
+       A/B duplicates, shadows, journal-full and tag-reuse kills and
+       rollbacks with redo all occur. The applies taken by the book, less the
+       ones that rollbacks rewind, form one unbroken run of sequences, so
+       every sequence is applied exactly once and in order, and every rewind
+       takes back the newest apply of the run. The run restarts at an expiry
+       and at a rewind that E may not follow below R + 1. The reach task
+       shows an apply taken again after a rollback within the depth.
+     - abc bmc3, bounded to depth 30, and smtbmc yices for the cover
+     - Anything after cycle 30. Snapshots, drains from the reorder window and
+       floor raises (their inputs are held idle). The book pipeline is a
+       three-cycle delay that picks the journal kind of each apply freely.
+       Frames start at least ten cycles apart, as on a real line.
    * - dec_ports
      - rft_dec's decision stream and ladder read port with every input free
        and reset at any time. m_axis_tvalid and the ladder response valid are
        low in reset and held with a stable payload until taken, the request
        ready is low in reset, and no ladder response comes without an
        accepted request.
-     - unbounded (abc pdr)
+     - abc pdr, unbounded
      - Decision contents, retract timing and the squash rule.
 
-The simulation runs (``sva_book``, ``sva_syst_calendar``, ``sva_syst_ratio``
-and ``sva_top_*``) fail only when a bound checker fires or the testbench stops
-early. The verdict of the test itself is reported by ``make test`` and is only
-shown here. The order checkers are vacuous in a cycle whose inputs were not
-ordered for the whole window, which the unit testbenches do not measure.
+The syst_walk harness adds helper assertions that only the proof uses. For
+every walk cell after the first, the fronts of a job that is still emitting
+are ordered, the level the cell emits lies behind the level of the cell
+before, and the levels emitted so far are ordered. For every merge step, the
+valid queue entries come first and are ordered and ahead of the walk's next
+level, the rest of the listed ladder is ordered, and the levels merged so far
+are ordered and ahead of both fronts. With them each induction step only
+looks two cycles back. At 36 bits the solver still needs minutes per cell for
+the sum of three legs, so the ratio tasks use 16-bit leg prices. The order
+rules never look at the width, and the in-range rule on the inputs keeps
+every sum from wrapping at any width. A ratio run at 24 bits passed once in
+267 s on a loaded machine, and at 36 bits it did not finish in 10 minutes.
+
+The arb_journal proof is bounded because abc pdr did not decide it within 5
+minutes. With frames closer than ten cycles and 2-bit tags, the bounded run
+finds a line that starts a frame with the tag of a bad frame between the back
+and forward walks of its rollback. The back walk has already released the
+tag, so the new frame's good verdict replaces the bad one and the forward
+walk applies the bad frame's entries again. At the full tag width of 8 bits a
+line would need 255 frames within one rollback, which the line rate rules
+out, but smaller tag widths are exposed.
+
+The simulation runs bind the checkers as follows. ``sva_book`` runs the unit
+testbench of rft_book with the book_ops and secded checkers, and
+``sva_syst_calendar`` and ``sva_syst_ratio`` run the unit testbench of rft_syst
+with the walk, merge and stale checkers. ``sva_top_*`` runs the top-level tests
+first_cycle, reset_mid, backpressure, random, ab_dup, bad_frame, seq_wrap,
+journal_full and tag_reuse with the ready, AXI4-Lite, stream, request and
+response, order and exactly-once checkers. A run fails only when a bound
+checker fires or the testbench stops early. The verdict of the test itself is
+reported by ``make test`` and is only shown here. The order checkers are
+vacuous in a cycle whose inputs were not ordered for the whole window, which
+the unit testbenches do not measure.
+
+The last run of ``make formal`` (``FORMAL_JOBS=3``, on a machine shared with
+other jobs at a load of about 15) passed all 26 runs in 1,424 s. The times
+below are wall-clock seconds of each run in it. A list schedule of these times
+for 8 cores ends after 596 s, set by the top-level build, but ``make formal``
+has not been timed on 8 free cores.
+
+.. list-table:: Last formal run
+   :header-rows: 1
+
+   * - run
+     - result
+     - time (s)
+   * - syst_walk ratio_bid, ratio_ask
+     - pass, pass
+     - 58, 28
+   * - syst_walk calendar_bid, calendar_ask
+     - pass, pass
+     - 22, 14
+   * - syst_stale calendar, ratio
+     - pass, pass
+     - 14, 19
+   * - secded
+     - pass
+     - 83
+   * - book_ops
+     - pass
+     - 12
+   * - rx_ports
+     - pass
+     - 7
+   * - csr_axil
+     - pass
+     - 20
+   * - arb_order
+     - pass
+     - 12
+   * - arb_journal order, reach
+     - pass, pass (cover reached)
+     - 415, 116
+   * - dec_ports
+     - pass
+     - 61
+   * - sva_book
+     - pass (14 tests)
+     - 144
+   * - sva_syst_calendar, sva_syst_ratio
+     - pass (21 and 22 tests)
+     - 187, 196
+   * - sva_top, nine tests
+     - pass
+     - 596 with the build
 
 Mutation testing
 ----------------
