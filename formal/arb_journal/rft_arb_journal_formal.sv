@@ -1,6 +1,4 @@
-// Proof harness of rft_arb with the undo journal of rft_book and the frame kills, one channel
-// and 4-bit sequences. Lines A and B open, fill and end frames freely, and a three-stage
-// delay stands in for the book pipeline.
+// Proof harness of rft_arb with the undo journal and the frame kills, one channel
 module rft_arb_journal_formal
   import rft_pkg::*;
   import rft_book_pkg::*;

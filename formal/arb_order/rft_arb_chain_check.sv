@@ -1,5 +1,4 @@
-// Applies taken by the book, less the ones that a rollback takes back, form one unbroken run of
-// sequences per channel, so every sequence is applied exactly once and in order
+// Applies less rewinds form one unbroken run of sequences per channel
 module rft_arb_chain_check
   import rft_pkg::*;
 #(
@@ -35,8 +34,9 @@ module rft_arb_chain_check
   logic [CHANNELS-1:0]              apply_ok;
   logic [CHANNELS-1:0]              rewind_ok;
 
-  // A snapshot start, an expiry or a rewind held at R + 1 moves E on purpose, so the run starts
-  // again after one. An apply taken in the cycle after it was classified against the old E.
+  // A snapshot start, an expiry or a rewind held at R + 1 moves E on purpose, so the run
+  // starts again. An apply taken in the cycle after such an event was classified against the
+  // old E, so it does not continue the run either.
   logic [CHANNELS-1:0][  SEQ_W-1:0] below_floor;
 
   always_comb begin

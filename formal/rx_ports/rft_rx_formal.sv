@@ -1,5 +1,4 @@
-// Proof harness of the ready outputs of a market-data and a snapshot receiver, every input free
-// and reset at any time
+// Proof harness of the ready output of both kinds of receiver
 module rft_rx_formal
   import rft_pkg::*;
 (

@@ -1,5 +1,4 @@
-// A valid ladder never uses an instrument that was stale when its job issued or when its rows
-// reached the array, and every job leaves the tail once
+// Valid ladders use no stale instrument, and every job leaves the tail once
 module rft_syst_stale_check
   import rft_pkg::*;
 #(

@@ -1,5 +1,4 @@
-// Proof harness of the ladder validity of rft_syst against the stale map, every input free
-// and reset at any time
+// Proof harness of ladder validity in rft_syst, every input free
 module rft_syst_stale_formal
   import rft_pkg::*;
 #(
