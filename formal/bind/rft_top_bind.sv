@@ -1,5 +1,11 @@
-// Handshake and ordering properties of the register port, the decision unit and the
-// classifier, bound in for simulation
+// Handshake and ordering properties of the input lines, the register port, the decision unit
+// and the classifier, bound in for simulation
+bind rft_rx rft_ready_check u_ready_check (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .ready(s_axis_tready)
+);
+
 bind rft_csr rft_axil_check u_axil_check (
     .clk(clk),
     .rst_n(rst_n),
@@ -51,6 +57,24 @@ bind rft_arb rft_arb_order_check #(
     .CHANNELS(CFG.channels),
     .SEQ_W(CFG.seq_width)
 ) u_order_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cls_valid(cls_valid),
+    .cls_ready(cls_ready),
+    .cls(cls),
+    .rewind_valid(rewind_valid),
+    .rewind(rewind),
+    .start_valid(start_valid),
+    .start(start),
+    .expiry_valid(expiry_valid),
+    .expiry_channel(expiry_channel),
+    .channel_state(channel_state)
+);
+
+bind rft_arb rft_arb_chain_check #(
+    .CHANNELS(CFG.channels),
+    .SEQ_W(CFG.seq_width)
+) u_chain_check (
     .clk(clk),
     .rst_n(rst_n),
     .cls_valid(cls_valid),
