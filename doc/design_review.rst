@@ -49,9 +49,11 @@ cases in that document.
      - The replay goes on from the pool into the instrument's chain in the
        journal, converting entries in place, and the instrument becomes valid
        as it passes the newest one, with the flip bypassed to the book stage.
-     - Murphi ``protocol_errors``, ``protocol_gaps`` and ``pipeline``. The
-       recovery at line rate is ``replay256``. The RTL replays from the pool
-       only, not yet from the journal chain (a known issue).
+     - Murphi ``protocol_errors``, ``protocol_gaps`` and ``pipeline``,
+       ``rft_book`` unit test ``journal_replay``, ``replay_into_journal``. The
+       recovery at line rate is ``replay256``. The RTL reaches the journal's
+       entries by a scan from the oldest entry, not by a chain (a known
+       issue).
    * - DR-4
      - Book reads were not ordered with writes in flight, so reads during
        drain, redo and replay bursts missed recent updates, and a late job
@@ -120,8 +122,8 @@ cases in that document.
        and journals every message at or below S without changing the book.
        The model passes with this rule and finds a variant of the case
        without it.
-     - Murphi ``protocol_speculation``. The RTL does not keep S yet (a known
-       issue), and a directed test is not yet written.
+     - Murphi ``protocol_speculation``, ``rft_book`` unit test ``held``,
+       ``snapshot_kept_redo``, ``held_entry_replay``
    * - DR-12
      - Draining the reorder window moves a line's speculative tag back to an
        older frame.
@@ -183,8 +185,8 @@ cases in that document.
        applied a second time.
      - critical
      - A converted entry retires as final and never goes to the pool.
-     - Murphi ``protocol_errors``. The RTL does not yet replay from the
-       journal, so the case cannot arise there; no directed test.
+     - Murphi ``protocol_errors``, ``rft_book`` unit test ``journal_replay``
+       (converted entries retire without a pool push), ``replay_into_journal``
    * - DR-19
      - A snapshot is accepted while the journal holds a failed (integrity)
        entry of its instrument, and that message is lost.
@@ -192,22 +194,23 @@ cases in that document.
      - A snapshot is refused while the journal holds an applied, held or
        failed entry of the instrument.
      - Murphi ``protocol_errors`` (partly: the combined run does not finish
-       in five minutes). A directed test is not yet written.
+       in five minutes), ``snapshot_over_failed``
    * - DR-20
      - A held entry (at or below a kept S) of an instrument that went stale
        again retires and is discarded, so the next replay misses it.
      - major
      - Held entries count as applied for the snapshot refusal and go to the
        pool when their instrument is stale.
-     - Murphi ``protocol_errors``. The RTL does not keep S yet (DR-11), and a
-       directed test is not yet written.
+     - Murphi ``protocol_errors``, ``rft_book`` unit test ``held``,
+       ``held_entry_replay``
    * - DR-21
      - A second snapshot during a running replay rewrites the book and its
        replay skips pool entries that the first replay already consumed.
      - major
-     - A snapshot for an instrument whose replay runs is ignored and counted.
-       The RTL decides one snapshot at a time, including its replay.
-     - Murphi ``protocol_errors``, ``recovery_race``
+     - Snapshots are decided without waiting for replays, replays are
+       queued, and a snapshot for an instrument whose replay is queued or
+       running is ignored and counted.
+     - Murphi ``protocol_errors``, ``recovery_race``, ``snap64``
    * - DR-22
      - The instrument's valid flip is not bypassed to the book stage, so the
        next live message still sees it stale and is buffered after the replay
@@ -221,8 +224,8 @@ cases in that document.
      - major
      - A stale-to-valid change leaves a spread that is marked in its
        channel's event mask there, to be queued at the event's end.
-     - Murphi ``pipeline``, ``rft_syst`` unit test ``event_masks`` (a stale change inside an event).
-       A directed top-level test is not yet written.
+     - Murphi ``pipeline``, ``rft_syst`` unit test ``event_masks`` (a stale
+       change inside an event), ``replay_mid_event``
    * - DR-24
      - A rollback ends with the channel inside an event, but a spread queued
        by the bad frame's event end stays queued, and its job reads the event
@@ -230,5 +233,53 @@ cases in that document.
      - major
      - When a rollback ends inside an event, the channel's queued spreads go
        back to its event mask.
-     - Murphi ``pipeline``, ``rft_syst`` unit test ``rollback_inside_event``. A
-       directed top-level test is not yet written.
+     - Murphi ``pipeline``, ``rft_syst`` unit test ``rollback_inside_event``,
+       ``rollback_mid_event``
+   * - DR-25
+     - Order entry holds ``m_axis_dec_tready`` low for a long time while one
+       line sends 33 frames that end bad. Each queued a retract, the queue of
+       32 per line overflowed, and a decision from a bad frame stayed live.
+     - critical
+     - A retract is needed only for a frame whose tag is carried by a
+       decision already presented on the port. Other retracts are left out
+       while one of their line waits, so at most two per line wait, and an
+       assertion checks the bound.
+     - ``retract_stall`` (5,000 cycles of back-pressure), ``bad_frame`` and
+       every test with bad frames (4-cycle bound with ``tready`` high)
+   * - DR-26
+     - A rollback sends a decision a second time without retracting the
+       first. The top-level scoreboard matched any number of equal decisions
+       against one decision of the model, so no test failed.
+     - major
+     - The scoreboard matches decisions one to one, in the model's order per
+       spread and direction, and requires equal sets where nothing was
+       coalesced or dropped.
+     - A copy of the RTL whose ``rft_dec`` sends one decision twice fails
+       ``startup``, ``book_ops``, ``random``, ``fanout3`` and ``stress``
+   * - DR-27
+     - A channel with 64 stale instruments gets 64 snapshots back to back.
+       Snapshots were decided one at a time together with their replay, the
+       buffer of 128 messages filled, and whole frames were dropped and
+       counted as malformed.
+     - major
+     - Snapshots are decided without waiting for replays, the buffer holds
+       256 messages, and a frame dropped for lack of room has its own
+       counter.
+     - ``snap64`` (no frame dropped; replays still run one at a time, a
+       known issue)
+   * - DR-28
+     - A rollback undoes a channel back to the first message applied after
+       a snapshot start. The scheduler read the channel as inside an event,
+       so spreads queued again for the retracted tag waited for the next
+       event end.
+     - major
+     - Each apply keeps the channel's event state from before it, and the
+       undo restores it.
+     - ``retract_stall``, ``rft_syst`` unit test ``rollback_first_event``
+   * - DR-29
+     - With narrow tags, a frame started during a rollback reused the bad
+       frame's tag after the backward walk released it, and the forward walk
+       then redid the bad frame's entry.
+     - major (needs 255 frames in one rollback at the shipped tag width)
+     - A tag stays counted until the forward walk has passed its entries.
+     - ``make formal`` (sequencing proof at 2-bit tags)
