@@ -376,7 +376,9 @@ A bad frame end on line A or B does the following.
    finished, so that a decision cancelled by an unrelated bad frame is made
    again. When a rollback ends with a channel inside an event, every queued
    spread that uses an instrument of that channel goes back to the channel's
-   event mask.
+   event mask. A channel is inside an event when the last message applied to
+   it lacks the end-of-event flag. A channel with no applied message since
+   reset is between events, and an expiry leaves the state as it was.
 
 Messages that arrive during a rollback wait in the line queues, and none is
 lost to a rollback. Each line queue holds 256 messages. The longest rollback

@@ -107,7 +107,8 @@ module rft_syst_sched
   logic                                             rollback_done;
   logic            [    CHANNELS-1:0]               open_q;
   logic            [    CHANNELS-1:0]               open_d;
-  logic            [    CHANNELS-1:0][ HISTORY-1:0] ended_q;
+  logic            [    CHANNELS-1:0]               prior_d;
+  logic            [    CHANNELS-1:0][ HISTORY-1:0] before_q;
   logic            [      SCAN_W-1:0]               scan_q;
   rft_spread_def_t                                  scan_def;
   logic            [    CHANNELS-1:0]               scan_channels;
@@ -230,27 +231,28 @@ module rft_syst_sched
     end
   end
 
-  // Open events, stepped back by the undo of each row from the end flag of the sequence
-  // before it
+  // Open events. Each apply keeps the channel's state from before it, and the undo of a
+  // row restores that state, so a channel undone back to its start is between events.
   always_comb begin
     open_d = open_q;
     for (int unsigned c = 0; c < CHANNELS; c++) begin
       if (touch_valid && (32'(touch.channel) == c)) begin
-        open_d[c] = !ended_q[c][HISTORY_W'(touch.msg.seq-1'b1)];
+        open_d[c] = before_q[c][HISTORY_W'(touch.msg.seq)];
       end
+      prior_d[c] = open_d[c];
       if (cls_apply && (32'(cls.channel) == c)) open_d[c] = !cls.msg.end_of_event;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_q  <= '0;
-      ended_q <= '0;
+      open_q   <= '0;
+      before_q <= '0;
     end else begin
       open_q <= open_d;
       for (int unsigned c = 0; c < CHANNELS; c++) begin
         if (cls_apply && (32'(cls.channel) == c)) begin
-          ended_q[c][HISTORY_W'(cls.msg.seq)] <= cls.msg.end_of_event;
+          before_q[c][HISTORY_W'(cls.msg.seq)] <= prior_d[c];
         end
       end
     end

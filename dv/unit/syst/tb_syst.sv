@@ -1395,9 +1395,9 @@ module tb_syst;
     end_test("rollback_inside_event");
   endtask
 
-  // Undoing the end of the first event after reset reads an event history that no apply
-  // has written, and the channel must come back inside that event. A stale change during the
-  // rollback queues spread 3 on the same channel, which must then wait for the real end.
+  // Undoing the only apply since the channel's last event end leaves it between events, as
+  // it was before that apply, so spread 3, queued by a stale change during the rollback,
+  // issues at once. Spread 0, whose rows were undone, waits for the next event end.
   task automatic test_rollback_first_event();
     begin_test("rollback_first_event");
     clear_tables();
@@ -1421,12 +1421,13 @@ module tb_syst;
     idle(4);
     rollback_active = 1'b0;
     idle(12);
-    expect_count("jobs after the rollback", jobs_seen, 1);
+    expect_count("jobs after the rollback", jobs_seen, 2);
+    if (issued_spreads.size() > 1) expect_count("spread issued", issued_spreads[1], 3);
 
     send(2, 0, 1'b0);
     send(6, 0, 1'b1);
     idle(12);
-    expect_count("jobs after the event ends", jobs_seen, 4);
+    expect_count("jobs after the event ends", jobs_seen, 5);
     end_test("rollback_first_event");
   endtask
 
