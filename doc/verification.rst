@@ -343,11 +343,15 @@ reported by ``make test`` and is only shown here. The order checkers are
 vacuous in a cycle whose inputs were not ordered for the whole window, which
 the unit testbenches do not measure.
 
-The last run of ``make formal`` (``FORMAL_JOBS=3``, on a machine shared with
-other jobs at a load of about 15) passed all 26 runs in 1,424 s. The times
-below are wall-clock seconds of each run in it. A list schedule of these times
-for 8 cores ends after 596 s, set by the top-level build, but ``make formal``
-has not been timed on 8 free cores.
+The table gives the wall-clock seconds of each run in a complete run of
+``make formal`` with ``FORMAL_JOBS=3`` on a machine shared with other jobs at
+a load of about 15, which passed all 26 runs in 1,424 s. A list schedule of
+these times for 8 cores, in the current job order, ends after 596 s and is set
+by the top-level build, but ``make formal`` has not been timed on 8 free cores.
+The final run with the current job order, at a load above 20, passed 25 runs
+in 2,904 s. Its ``sva_syst_calendar`` build reached the 1,200 s limit and
+failed. That build and its testbench passed when run again on their own (151
+s).
 
 .. list-table:: Last formal run
    :header-rows: 1
