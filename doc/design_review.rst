@@ -282,4 +282,8 @@ cases in that document.
        then redid the bad frame's entry.
      - major (needs 255 frames in one rollback at the shipped tag width)
      - A tag stays counted until the forward walk has passed its entries.
-     - ``make formal`` (sequencing proof at 2-bit tags)
+       A bounded run at 2-bit tags still finds a variant at step 26 (a
+       known issue). ``make formal`` runs the sequencing proof at 3-bit tags
+       with frames at least 10 cycles apart, where it passes to depth 30.
+     - Bounded proof at 2-bit tags (outside ``make formal``), ``make formal``
+       ``arb_journal``
