@@ -702,7 +702,9 @@ they trail C by more than 2^30 sequences, which no simulation can reach.
 The RTL changes that followed rewrote four of the drawn lines, so rows m05
 (``rft_arb_channels.sv:303``), m07 (``rft_book.sv:137``), m26
 (``rft_dec_queue.sv:65``) and m28 (``rft_dec_result.sv:201``) have left the
-table, which now holds 26 rows. No rows have been drawn to replace them.
+table. So has m22 (``rft_syst_sched.sv:246``), because the scheduler now keeps
+each channel's event state from before every apply instead of the end flags.
+The table holds 25 rows, and no rows have been drawn to replace them.
 
 The tests added for the survivors all pass on the unchanged design.
 
@@ -724,10 +726,11 @@ The tests added for the survivors all pass on the unchanged design.
        check (counts 0/0 without the flag). Each must be refused as malformed,
        and books and counters are compared with the model.
    * - unit/syst rollback_first_event
-     - m22
-     - the first event after reset is undone by a rollback while a stale change
-       queues another spread of the same channel. That spread must wait for the
-       event's real end.
+     - m22 (row since left the table)
+     - an event's only apply is undone by a rollback while a stale change
+       queues another spread of the same channel. The channel is then between
+       events, so that spread must issue at once, and the undone spread must
+       wait for the next event end.
    * - tb stale_ladder_read 1
      - m28
      - 600 back-to-back ladder reads of spread 0 while an integrity failure
