@@ -8,7 +8,7 @@ YOSYS      ?= yosys
 
 export BUILD JOBS
 
-.PHONY: all lint test elab model synth mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test elab model synth pnr pnr-place mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -39,6 +39,16 @@ mutants:
 
 synth:
 	scripts/synth.sh
+
+# Layout with OpenROAD-flow-scripts, unit by unit: placement with timing repair, or through routing
+PNR_UNITS       ?= rft_rx rft_arb rft_recov rft_dec rft_csr rft_book rft_syst
+PNR_ROUTE_UNITS ?= rft_rx
+
+pnr-place:
+	status=0; for unit in $(PNR_UNITS); do scripts/pnr.sh $$unit place || status=1; done; exit $$status
+
+pnr:
+	status=0; for unit in $(PNR_ROUTE_UNITS); do scripts/pnr.sh $$unit finish || status=1; done; exit $$status
 
 # SymbiYosys proofs at small size, and the same properties bound into the unit testbenches
 .PHONY: formal

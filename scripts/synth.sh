@@ -19,6 +19,9 @@ grep -v 'rtl/common/rft_ram_1r1w.sv' "$root/rtl/rft_calendar.f" | grep -v 'rtl/r
   | sed "s#^rtl/#$root/rtl/#" > "$build/synth.f"
 echo "$root/syn/rft_ram_1r1w_macro.sv" >> "$build/synth.f"
 
+macro_libs=$(ls "$platform"/lib/NLDM/fakeregfile_*.lib | tr '\n' ' ')
+export RFT_MACRO_LIBS=$macro_libs
+
 status=0
 printf '%-10s %10s %12s %10s\n' unit cells area_um2 wns_ps > "$build/summary.txt"
 for unit in $units; do

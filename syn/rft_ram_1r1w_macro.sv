@@ -1,4 +1,4 @@
-// Timing view of the RAM macros for synthesis: a register on every pin and no array
+// RAM wrapper for layout: ASAP7 register-file macros, or flops for a small array
 module rft_ram_1r1w #(
     parameter  int unsigned DEPTH  = 256,
     parameter  int unsigned WIDTH  = 64,
@@ -13,20 +13,99 @@ module rft_ram_1r1w #(
     output logic [ WIDTH-1:0] read_data
 );
 
-  logic              pin_write_enable;
-  logic [ADDR_W-1:0] pin_write_addr;
-  logic [ WIDTH-1:0] pin_write_data;
-  logic              pin_read_enable;
-  logic [ADDR_W-1:0] pin_read_addr;
+  // Arrays up to this size stay in flops, the limit of the flow's memory check
+  localparam int unsigned FLOP_BITS_MAX = 4096;
 
-  // The pins are folded into the read data only so that no pin register is removed
-  always_ff @(posedge clk) begin
-    pin_write_enable <= write_enable;
-    pin_write_addr <= write_addr;
-    pin_write_data <= write_data;
-    pin_read_enable <= read_enable;
-    pin_read_addr <= read_addr;
-    read_data <= pin_write_data ^ WIDTH'({pin_write_addr, pin_read_addr, pin_write_enable, pin_read_enable});
+  // Macro shape
+  localparam int unsigned MACRO_DEPTH = (DEPTH > 64) ? 128 : (DEPTH > 32) ? 64 : 32;
+  localparam int unsigned MACRO_WIDTH = (MACRO_DEPTH == 32) ? 46 : 64;
+  localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+  localparam int unsigned BANKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam int unsigned BANK_W = (BANKS <= 1) ? 1 : $clog2(BANKS);
+  localparam int unsigned PADDED_W = COLUMNS * MACRO_WIDTH;
+  localparam int unsigned WIDE_ADDR_W = MACRO_ADDR_W + BANK_W;
+
+  if (DEPTH * WIDTH <= FLOP_BITS_MAX) begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (read_enable) read_data <= mem[read_addr];
+    end
+
+    always_ff @(posedge clk) begin
+      if (write_enable) mem[write_addr] <= write_data;
+    end
+
+  end else begin : g_macros
+    logic [WIDE_ADDR_W-1:0] wide_read_addr;
+    logic [WIDE_ADDR_W-1:0] wide_write_addr;
+    logic [     BANK_W-1:0] read_bank;
+    logic [     BANK_W-1:0] write_bank;
+    logic [     BANK_W-1:0] data_bank;
+    logic [   PADDED_W-1:0] padded_write_data;
+    logic [   PADDED_W-1:0] bank_read_data    [BANKS];
+
+    assign wide_read_addr = WIDE_ADDR_W'(read_addr);
+    assign wide_write_addr = WIDE_ADDR_W'(write_addr);
+    assign read_bank = wide_read_addr[MACRO_ADDR_W+:BANK_W];
+    assign write_bank = wide_write_addr[MACRO_ADDR_W+:BANK_W];
+    assign padded_write_data = PADDED_W'(write_data);
+
+    // Read bank follows the macro read register
+    always_ff @(posedge clk) begin
+      if (read_enable) data_bank <= read_bank;
+    end
+
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      logic bank_read_enable;
+      logic bank_write_enable;
+
+      assign bank_read_enable  = read_enable && (BANKS == 1 || read_bank == BANK_W'(bank));
+      assign bank_write_enable = write_enable && (BANKS == 1 || write_bank == BANK_W'(bank));
+
+      for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+        if (MACRO_DEPTH == 128) begin : g_128x64
+          fakeregfile_128x64 u_macro (
+              .rclk(clk),
+              .wclk(clk),
+              .ren_in(bank_read_enable),
+              .wen_in(bank_write_enable),
+              .raddr_in(wide_read_addr[MACRO_ADDR_W-1:0]),
+              .waddr_in(wide_write_addr[MACRO_ADDR_W-1:0]),
+              .wdata_in(padded_write_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in({MACRO_WIDTH{1'b1}}),
+              .rdata_out(bank_read_data[bank][column*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (MACRO_DEPTH == 64) begin : g_64x64
+          fakeregfile_64x64 u_macro (
+              .rclk(clk),
+              .wclk(clk),
+              .ren_in(bank_read_enable),
+              .wen_in(bank_write_enable),
+              .raddr_in(wide_read_addr[MACRO_ADDR_W-1:0]),
+              .waddr_in(wide_write_addr[MACRO_ADDR_W-1:0]),
+              .wdata_in(padded_write_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in({MACRO_WIDTH{1'b1}}),
+              .rdata_out(bank_read_data[bank][column*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else begin : g_32x46
+          fakeregfile_32x46 u_macro (
+              .rclk(clk),
+              .wclk(clk),
+              .ren_in(bank_read_enable),
+              .wen_in(bank_write_enable),
+              .raddr_in(wide_read_addr[MACRO_ADDR_W-1:0]),
+              .waddr_in(wide_write_addr[MACRO_ADDR_W-1:0]),
+              .wdata_in(padded_write_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in({MACRO_WIDTH{1'b1}}),
+              .rdata_out(bank_read_data[bank][column*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
+      end
+    end
+
+    assign read_data = bank_read_data[data_bank][WIDTH-1:0];
   end
 
 endmodule

@@ -5,7 +5,10 @@ set top $::env(RFT_TOP)
 set platform $::env(FLOW_HOME)/platforms/asap7
 read_lef $platform/lef/asap7_tech_1x_201209.lef
 read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
-foreach lib [lsort [glob $::env(RFT_LIB_DIR)/*.lib]] {
+foreach lef [lsort [glob $platform/lef/fakeregfile_*.lef]] {
+  read_lef $lef
+}
+foreach lib [concat [lsort [glob $::env(RFT_LIB_DIR)/*.lib]] $::env(RFT_MACRO_LIBS)] {
   read_liberty $lib
 }
 read_verilog $build/$top.v

@@ -1,10 +1,16 @@
-# Full-size synthesis of one unit of the calendar build on ASAP7, RAM arrays replaced by their timing view
+# Full-size synthesis of one unit of the calendar build on ASAP7, large RAMs on register-file macros
 set build $::env(RFT_SYNTH_DIR)
 set top $::env(RFT_TOP)
 set libs [lsort [glob $::env(RFT_LIB_DIR)/*.lib]]
 set lib_args [concat {*}[lmap lib $libs {list -liberty $lib}]]
 
-yosys read_slang -D SYNTHESIS -f $::env(RFT_FILELIST) --top $top
+# Register-file macros come in as black boxes from their liberty views
+set macro_args {}
+foreach macro_lib $::env(RFT_MACRO_LIBS) {
+  yosys read_liberty -lib $macro_lib
+  lappend macro_args --blackboxed-module [file rootname [file tail $macro_lib]]
+}
+yosys read_slang -D SYNTHESIS -f $::env(RFT_FILELIST) --top $top {*}$macro_args
 yosys hierarchy -check -top $top
 yosys synth -top $top -flatten
 yosys dfflibmap -liberty [lsearch -inline $libs *SEQ*] -dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7*

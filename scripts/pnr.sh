@@ -1,0 +1,87 @@
+#!/usr/bin/env bash
+# Layout of one rft unit with OpenROAD-flow-scripts: pnr.sh UNIT [place|finish]
+set -euo pipefail
+root=$(cd "$(dirname "$0")/.." && pwd)
+unit=${1:?usage: pnr.sh UNIT [place|finish]}
+stage=${2:-finish}
+flow=${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts}
+work=${BUILD:-$root/build}/pnr/$unit
+results=$work/results/asap7/$unit/base
+
+case $stage in
+  place) target=place_repair_timing ;;
+  finish) target=finish ;;
+  *) echo "unknown stage $stage" >&2; exit 2 ;;
+esac
+
+flow_make() {
+  TMPDIR=/tmp make -f "$flow/Makefile" DESIGN_CONFIG="$root/syn/config.mk" RFT_UNIT="$unit" \
+    WORK_HOME="$work" NUM_CORES="${NUM_CORES:-4}" "$@" >> "$work/flow.log" 2>&1
+}
+
+mkdir -p "$work"
+: > "$work/flow.log"
+start=$(date +%s)
+if ! flow_make synth; then
+  echo "synthesis of $unit failed; see $work/flow.log" >&2
+  exit 1
+fi
+
+# Die size
+# Every unit has the register block on its ports (over 13,000 pins), so the die is sized for
+# the pins as well as for the cells. Pins go 1 track apart on two layers each way.
+read -r pins area < <(python3 - "$results/1_2_yosys.v" "$work/reports/asap7/$unit/base/synth_stat.txt" <<'PY'
+import re, sys
+netlist = open(sys.argv[1]).read()
+header = netlist[:netlist.index('endmodule')]
+pins = 0
+for high, low in re.findall(r'^\s*(?:input|output)\s+(?:\[(\d+):(\d+)\])?', header, re.M):
+    pins += abs(int(high) - int(low)) + 1 if high else 1
+area = max(float(a) for a in re.findall(r'Chip area[^:]*:\s*([\d.]+)', open(sys.argv[2]).read()))
+print(pins, area)
+PY
+)
+side=$(python3 -c "import math; print(math.ceil(max($pins / 100, math.sqrt($area / 0.4)) + 4))")
+echo "$unit: $pins pins, $area um2 after synthesis, die $side um square" | tee "$work/die.txt"
+
+if ! flow_make DIE_AREA="0 0 $side $side" CORE_AREA="2 2 $((side - 2)) $((side - 2))" "$target"; then
+  echo "flow of $unit stopped before $stage; see $work/flow.log" >&2
+  exit 1
+fi
+seconds=$(( $(date +%s) - start ))
+
+# Summary of the stage
+report=$work/report/$stage
+mkdir -p "$report"
+if ! flow_make run RUN_SCRIPT="$root/syn/report.tcl" RFT_STAGE="$stage" RFT_REPORT_DIR="$report"; then
+  echo "report of $unit after $stage failed; see $work/flow.log" >&2
+  exit 1
+fi
+echo "seconds $seconds" >> "$report/summary.txt"
+cat "$report/summary.txt"
+
+# Pass or fail
+# Placement is judged on setup at WC only, because hold is repaired after clock tree synthesis.
+if [ "$stage" = place ]; then
+  checks="setup_WC_slack"
+else
+  checks="setup_WC_slack setup_BC_slack hold_WC_slack hold_BC_slack"
+fi
+status=0
+for key in $checks; do
+  value=$(awk -v key="$key" '$1 == key {print $2}' "$report/summary.txt")
+  if [ -z "$value" ] || awk -v v="$value" 'BEGIN {exit !(v < 0)}'; then
+    echo "$unit after $stage: $key ${value:-missing}" >&2
+    status=1
+  fi
+done
+if [ "$stage" = finish ]; then
+  for key in unrouted_nets route_drc; do
+    value=$(awk -v key="$key" '$1 == key {print $2}' "$report/summary.txt")
+    if [ "$value" != 0 ]; then
+      echo "$unit after $stage: $key ${value:-missing}" >&2
+      status=1
+    fi
+  done
+fi
+exit $status
