@@ -277,3 +277,66 @@ books is ``u_book.g_copy[k].u_copy`` (k = 0 is the master, k = 1 to
 RAMs ``u_bid`` and ``u_ask``. The address is the instrument, and level i of
 the row occupies bits 72i to 72i + 71: data in bits 63:0 (price in 63:32,
 quantity in 31:0), check bits in 70:64 and the overall parity in bit 71.
+
+Physical design
+---------------
+
+The layout runs unit by unit, because the whole block is several times
+larger than the flow can place and route in an hour. Each unit is the
+top of its own OpenROAD-flow-scripts run on ASAP7 (``syn/config.mk``) with
+one clock of 2560 ps and the constraints of ``syn/rft.sdc``. A quarter of the
+period is assumed outside every unit port, as maximum input and output
+delay, and the minimum delays are zero. Setup is checked at the slow corner
+(WC) and hold at both corners.
+
+``scripts/pnr.sh UNIT place`` stops after global placement, fanout repair
+(``repair_design``), detailed placement and ``repair_timing``, which is the
+point where the unit timing is judged (``make pnr-place`` runs every unit).
+``scripts/pnr.sh UNIT finish`` continues through clock tree synthesis and
+routing (``make pnr``). Both write a summary with the worst slack, the start
+and end of the worst path and its logic depth, and fail when a report or a
+figure is missing.
+
+Every unit has the whole register block on its ports, which is more than
+13,000 pins. The die is therefore sized for its pins as well as its cells,
+with the pins one track apart on M4 and M6 (left and right) and M5 and M7
+(top and bottom). Global placement runs without its timing-driven and
+routability-driven passes, because with these pin counts those passes alone
+took longer than the run budget. The fanout and timing repair after
+placement are the stock steps.
+
+RAMs
+~~~~
+
+In layout the RAM wrapper is replaced by ``syn/rft_ram_1r1w_macro.sv``. An
+array of up to 4,096 bits stays in flops. A larger one is tiled onto the
+ASAP7 register-file macros, which are one-read one-write with a registered
+read port:
+
+.. list-table:: Macro choice
+   :header-rows: 1
+
+   * - RAM depth
+     - macro
+   * - 65 and more
+     - ``fakeregfile_128x64``
+   * - 33 to 64
+     - ``fakeregfile_64x64``
+   * - up to 32
+     - ``fakeregfile_32x46``
+
+Banks are selected by the high address bits and the bank of a read is kept
+for the cycle after, and columns are padded to the macro width. The write
+mask is tied high. The simulation models of the three macros are in
+``syn/macros``. Like the behavioural wrapper they hold the read data while
+the read enable is low and return the old word when a read meets a write to
+the same address. ``dv/netlist/ram_check.sh`` compares the tiled wrapper
+with the behavioural one in Icarus on eight shapes.
+
+Reduced configurations
+~~~~~~~~~~~~~~~~~~~~~~
+
+``rft_syst`` is placed with four levels instead of ten (``RFT_CFG_rft_syst``
+in ``syn/config.mk``). The cells, the merge and the walks keep their
+per-level logic, so only their number and the ladder width shrink. Every
+other unit is run at the full size of the calendar build.

@@ -8,9 +8,11 @@ flow=${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts}
 work=${BUILD:-$root/build}/pnr/$unit
 results=$work/results/asap7/$unit/base
 
+# Steps after synthesis run without the flow's dependency check, which would synthesize again
+# for the new die size
 case $stage in
-  place) target=place_repair_timing ;;
-  finish) target=finish ;;
+  place) steps="do-floorplan do-place do-3_6_place_repair_timing" ;;
+  finish) steps="do-floorplan do-place do-cts do-route do-finish" ;;
   *) echo "unknown stage $stage" >&2; exit 2 ;;
 esac
 
@@ -44,7 +46,8 @@ PY
 side=$(python3 -c "import math; print(math.ceil(max($pins / 100, math.sqrt($area / 0.4)) + 4))")
 echo "$unit: $pins pins, $area um2 after synthesis, die $side um square" | tee "$work/die.txt"
 
-if ! flow_make DIE_AREA="0 0 $side $side" CORE_AREA="2 2 $((side - 2)) $((side - 2))" "$target"; then
+# shellcheck disable=SC2086
+if ! flow_make DIE_AREA="0 0 $side $side" CORE_AREA="2 2 $((side - 2)) $((side - 2))" $steps; then
   echo "flow of $unit stopped before $stage; see $work/flow.log" >&2
   exit 1
 fi
