@@ -77,48 +77,51 @@ module rft_syst_sched
     return first;
   endfunction
 
-  spread_set_t                                      enabled;
-  spread_set_t                                      ready_q;
-  spread_set_t                                      ready_d;
-  spread_set_t     [    CHANNELS-1:0]               mask_q;
-  spread_set_t     [    CHANNELS-1:0]               mask_d;
-  logic            [RFT_SPREAD_W-1:0]               last_q;
+  spread_set_t                                       enabled;
+  spread_set_t                                       ready_q;
+  spread_set_t                                       ready_d;
+  spread_set_t     [    CHANNELS-1:0]                mask_q;
+  spread_set_t     [    CHANNELS-1:0]                mask_d;
+  logic            [RFT_SPREAD_W-1:0]                last_q;
 
-  spread_set_t                                      eligible;
-  spread_set_t                                      above_last;
-  spread_set_t                                      ready_kept;
+  spread_set_t                                       eligible;
+  spread_set_t                                       above_last;
+  spread_set_t                                       ready_kept;
 
-  logic                                             cls_apply;
-  logic                                             event_end;
-  spread_set_t                                      cls_match;
-  spread_set_t                                      touch_match;
-  spread_set_t                                      stale_match;
-  spread_set_t                                      marked;
-  spread_set_t                                      stale_queued;
-  spread_set_t                                      returned;
-  rft_tags_t       [     SPREADS-1:0]               last_tags_q;
-  spread_set_t                                      retracted;
-  logic                                             bad_a;
-  logic                                             bad_b;
-  spread_set_t                                      requeue_q;
-  spread_set_t                                      requeue_d;
-  spread_set_t                                      requeued;
-  logic                                             rollback_q;
-  logic                                             rollback_done;
-  logic            [    CHANNELS-1:0]               open_q;
-  logic            [    CHANNELS-1:0]               open_d;
-  logic            [    CHANNELS-1:0][ HISTORY-1:0] ended_q;
-  logic            [      SCAN_W-1:0]               scan_q;
-  rft_spread_def_t                                  scan_def;
-  logic            [    CHANNELS-1:0]               scan_channels;
-  logic            [     SPREADS-1:0][CHANNELS-1:0] channels_q;
-  spread_set_t                                      queued;
-  spread_set_t                                      held;
-  spread_set_t                                      hold_back;
-  spread_set_t                                      moved;
-  spread_set_t                                      coalesced_set;
-  spread_set_t                                      coalesced_set_q;
-  logic            [     COUNT_W-1:0]               coalesced_count;
+  logic                                              cls_apply;
+  logic                                              event_end;
+  spread_set_t                                       cls_match;
+  spread_set_t                                       touch_match;
+  spread_set_t                                       stale_match;
+  spread_set_t                                       marked;
+  spread_set_t                                       stale_queued;
+  spread_set_t                                       returned;
+  rft_tags_t       [     SPREADS-1:0]                last_tags_q;
+  spread_set_t                                       retracted;
+  logic                                              bad_a;
+  logic                                              bad_b;
+  spread_set_t                                       requeue_q;
+  spread_set_t                                       requeue_d;
+  spread_set_t                                       requeued;
+  logic                                              rollback_q;
+  logic                                              rollback_done;
+  logic            [    CHANNELS-1:0]                open_q;
+  logic            [    CHANNELS-1:0]                open_d;
+  logic            [    CHANNELS-1:0][  HISTORY-1:0] ended_q;
+  logic            [    CHANNELS-1:0]                started_q;
+  logic            [    CHANNELS-1:0][RFT_SEQ_W-1:0] next_q;
+  logic            [    CHANNELS-1:0][RFT_SEQ_W-1:0] base_q;
+  logic            [      SCAN_W-1:0]                scan_q;
+  rft_spread_def_t                                   scan_def;
+  logic            [    CHANNELS-1:0]                scan_channels;
+  logic            [     SPREADS-1:0][ CHANNELS-1:0] channels_q;
+  spread_set_t                                       queued;
+  spread_set_t                                       held;
+  spread_set_t                                       hold_back;
+  spread_set_t                                       moved;
+  spread_set_t                                       coalesced_set;
+  spread_set_t                                       coalesced_set_q;
+  logic            [     COUNT_W-1:0]                coalesced_count;
 
   always_comb begin
     for (int unsigned s = 0; s < SPREADS; s++) enabled[s] = regs.spreads[s].enable;
@@ -231,12 +234,13 @@ module rft_syst_sched
   end
 
   // Open events, stepped back by the undo of each row from the end flag of the sequence
-  // before it
+  // before it. The first sequence applied after a start or a jump of E has no applied
+  // predecessor, and undoing it leaves the channel between events.
   always_comb begin
     open_d = open_q;
     for (int unsigned c = 0; c < CHANNELS; c++) begin
       if (touch_valid && (32'(touch.channel) == c)) begin
-        open_d[c] = !ended_q[c][HISTORY_W'(touch.msg.seq-1'b1)];
+        open_d[c] = (touch.msg.seq != base_q[c]) && !ended_q[c][HISTORY_W'(touch.msg.seq-1'b1)];
       end
       if (cls_apply && (32'(cls.channel) == c)) open_d[c] = !cls.msg.end_of_event;
     end
@@ -251,6 +255,26 @@ module rft_syst_sched
       for (int unsigned c = 0; c < CHANNELS; c++) begin
         if (cls_apply && (32'(cls.channel) == c)) begin
           ended_q[c][HISTORY_W'(cls.msg.seq)] <= cls.msg.end_of_event;
+        end
+      end
+    end
+  end
+
+  // Start point of each channel's applied run: the first apply after reset, a snapshot
+  // start or an expiry jump does not follow the sequence expected next
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= '0;
+      next_q    <= '0;
+      base_q    <= '0;
+    end else begin
+      for (int unsigned c = 0; c < CHANNELS; c++) begin
+        if (cls_apply && (32'(cls.channel) == c)) begin
+          if (!started_q[c] || (cls.msg.seq != next_q[c])) base_q[c] <= cls.msg.seq;
+          started_q[c] <= 1'b1;
+          next_q[c] <= cls.msg.seq + 1'b1;
+        end else if (touch_valid && (32'(touch.channel) == c)) begin
+          next_q[c] <= touch.msg.seq;
         end
       end
     end
