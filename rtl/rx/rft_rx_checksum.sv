@@ -98,8 +98,11 @@ module rft_rx_checksum
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (beat_valid) sum_q <= sum;
+  // Reset although the first beat never reads it: a gate netlist can merge the
+  // first-beat select into the adder and would carry an unknown sum into every verdict
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sum_q <= '0;
+    else if (beat_valid) sum_q <= sum;
   end
 
   // Sum modulo 65535 is zero
