@@ -599,3 +599,14 @@ Reduced configurations
 in ``syn/config.mk``). The cells, the merge and the walks keep their
 per-level logic, so only their number and the ladder width shrink. Every
 other unit is run at the full size of the calendar build.
+
+Gate-level test
+~~~~~~~~~~~~~~~
+
+The netlist test is unit level, because no netlist of the whole block is
+built. ``dv/netlist/run_rx.sh`` takes the synthesized ``rft_rx`` netlist of a
+layout run and simulates it in Icarus with the ASAP7 cell models, starting
+with every register unknown. After reset every control output must be known,
+and twelve frames from ``dv/netlist/rx_frames.py`` must come out as the 34
+messages that the script wrote, in order, with a good frame end for each
+frame.
