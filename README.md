@@ -29,48 +29,61 @@ are in `doc/design.rst`, and the register header for software is
   IPv4 and UDP check, the UDP checksum, frame length and duration limits,
   realignment of 32-byte messages across 64-bit beats, and 8-bit frame tags.
 - A/B arbitration message by message (older first, A on a tie), the
-  classifier with apply, shadow, drop and ahead, per-channel E, C, F and R
-  with serial comparison, start from the first good frame or a snapshot, gap
-  timers and expiry, staging of ahead messages and per-channel reorder
-  windows.
+  classifier with apply, shadow, drop and ahead working from compare flags
+  prepared as each line head loads, per-channel E, C, F and R with serial
+  comparison, start from the first good frame or a snapshot, gap timers and
+  expiry, staging of ahead messages and per-channel reorder windows.
 - 256 ten-level books in a master and one mirror per job slot, every level
   word with (72,64) SECDED, a read-modify-write pipeline at one operation per
   cycle with forwarding from every write in flight, integrity checks,
   correction with count and scrub, and a top-of-book readout.
 - Speculative application with an undo journal: in-order retirement, the
-  rollback walk (undo, rewind, redo of the other line's shadows), retract
-  beats and the squash of decisions with a retracted tag.
-- Snapshot ingest with the acceptance rules, the stale map, the 1,024-entry
-  replay pool with per-instrument lists and the replay after a snapshot.
+  rollback walk (undo, rewind, redo of the other line's shadows), the kept S
+  of every recovered instrument with held entries, clearing of integrity
+  stale marks on undo, retract beats and the squash of decisions with a
+  retracted tag. Retracts are never lost under output back-pressure, and at
+  most two per line wait.
+- Snapshot ingest with the acceptance rules and a 256-message buffer,
+  snapshot decisions that never wait for a replay, a replay queue, the stale
+  map, the 1,024-entry replay pool with per-instrument lists and a drag
+  sweep, and the replay from the pool and then into the journal with
+  in-place conversion.
 - The systolic array of ten two-stage cells, one new spread per cycle:
   implied-in walks, the consolidated merge with the listed spread, the four
   implied-out walks of the calendar build, and the ratio build's three legs
   with signed ratios and quantity normalisation.
-- Decisions at the head cell, one-beat decision, retract and notification
-  packets, the ladder result RAM with versions and its valid-ready read port.
+- Decisions at the head cell with thresholds fetched when the job issues,
+  one-beat decision, retract and notification packets, the ladder result RAM
+  with versions and its valid-ready read port.
 - The AXI4-Lite register file with the spread table, thresholds, channel
-  ports, timers, instrument map, 39 counters and status, and the C header
-  `sw/rft_regs.h`.
+  ports, timers, instrument map, 40 counters and status, and the C header
+  `sw/rft_regs.h`, which a test checks against the RTL's map.
 - Two builds from one configuration struct: `rtl/rft_calendar.f` and
   `rtl/rft_ratio.f`.
 
 ## Building and testing
 
-The test command, which CI runs, is:
+The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint test elab
+make lint test elab coverage formal mutants
 ```
 
 | target | what it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the calendar and ratio builds |
-| `make test` | the reference model's self-check, the unit testbenches of `rft_book` and `rft_syst`, and the top-level tests of `dv/tests/cases/calendar.list` |
+| `make test` | the reference model's self-check, the register header check, the unit testbenches of `rft_book` and `rft_syst`, and the top-level tests of `dv/tests/cases/calendar.list` and `ratio.list` |
 | `make elab` | Yosys reads each build and checks for latches, combinational loops and undriven or multiply driven nets |
+| `make coverage` | every suite of `make test` again on coverage builds, then RTL line and branch coverage per build and unit and the test plan's cover points |
+| `make formal` | the SymbiYosys proofs and the Verilator runs with the same properties bound in |
+| `make mutants` | the deliberate test bugs of `dv/tests/cases/mutants.tsv`, each on its own copy of the RTL against its own test |
 | `make model` | the Murphi models of the sequencing protocol (outside CI; needs the Debian package rumur) |
+| `make synth` | per-unit synthesis and slow-corner timing before placement (outside CI) |
+| `make pnr-place`, `make pnr` | OpenROAD-flow-scripts per unit, to placement with timing repair, or through routing (outside CI) |
 
-The file lists are `rtl/rft_calendar.f` and `rtl/rft_ratio.f`. Tools used:
-Verilator 5.052, slang, Yosys with read_slang, and for `make model` rumur.
+Tools used: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
+yices, bitwuzla and abc, OpenROAD-flow-scripts with the ASAP7 platform,
+Icarus Verilog for the netlist test, and rumur for `make model`.
 
 ## Measured results
 
@@ -83,88 +96,152 @@ specification.
 | figure | target | calendar build | ratio build |
 | --- | --- | --- | --- |
 | first decision beat after the end-of-event message's last byte, array idle | 20 (24 ratio) cycles | 16 (mostly 14) | 16 |
-| every decision of an event on a leg in three spreads, both sides firing (`fanout3`) | 20 cycles | 19 | not run |
+| every decision of an event on a leg in three spreads, both sides firing (`fanout3`) | 20 (24 ratio) cycles | 19 | 21 |
 | recomputed ladder readable with its new version | 48 cycles | 38 | 38 |
-| retract beat after the bad frame's `tlast` beat | 4 cycles | 3 | 3 |
-| instrument with 256 buffered incrementals valid after its snapshot's last message (`replay256`) | 600 cycles | 280 | not run |
+| retract beat after the bad frame's `tlast` beat, `tready` high | 4 cycles | 3 | 3 |
+| retracts lost during 5,000 cycles of `tready` low with bad frames on both lines (`retract_stall`) | none | none | none |
+| instrument with 256 buffered incrementals valid after its snapshot's last message (`replay256`) | 600 cycles | 284 | 288 |
+| 64 snapshots back to back, four instruments with 256 buffered incrementals each (`snap64`) | 600 cycles, no frame dropped | 297, 535, 765, 947; none dropped | 297, 535, 765, 955; none dropped |
 | input loss and coalesced jobs at line rate, three spreads per leg (`line_rate`, `ratio_line_rate`) | 0 and 0 | 0 and 0 | 0 and 0 |
-| 16 spreads on one leg at line rate (`fanout16`) | no loss, coalescing counted | 0 lost, 5,358 coalesced | not run |
+| 16 spreads on one leg at line rate (`fanout16`) | no loss, coalescing counted | 0 lost, 5,358 coalesced | 0 lost, 5,358 coalesced |
 
-`make test` runs 325 tests, and all pass: the reference model's self-check
-(212), the unit testbenches of `rft_book` (12) and `rft_syst` (43), the
-calendar build's top-level list (45 runs) and the ratio build's (13 runs).
-Each suite prints one line per test and a closing `N passed, N failed` line.
+`make test` runs 385 tests, and all pass: the reference model's self-check,
+the register header check, the unit testbenches of `rft_book` and
+`rft_syst`, the calendar build's top-level list (57 runs) and the ratio
+build's (63 runs). Each suite prints one line per test and a closing
+`N passed, N failed` line. The decision scoreboard matches every live
+decision of the block to one decision of the reference model. A copy of the
+RTL whose `rft_dec` sends one decision twice fails `startup`, `book_ops`,
+`random`, `fanout3` and `stress`, which passed against the earlier
+scoreboard.
 
-Synthesis, measured by `make synth` (Yosys and ABC on ASAP7 RVT cells at the
-slow corner, each unit of the calendar build on its own, RAM arrays replaced
-by a register on every macro pin, then OpenROAD `repair_design` and timing
-against 2.56 ns before placement, with a quarter of the period assumed outside
-each unit port):
+Coverage, measured by `make coverage` (Verilator line and branch coverage of
+`rtl/`, assertion blocks and the SECDED constant functions excluded, the
+other exclusions with their reasons in `dv/tests/cases/coverage_exclusions`):
 
-| unit | cells | area (um2, no macros) | worst slack (ps) |
+| build | lines | branches | cover-point bins hit |
 | --- | --- | --- | --- |
-| rft_rx | 5,081 | 652 | -775 |
-| rft_arb | 25,626 | 3,430 | -737 |
-| rft_book | 108,868 | 16,797 | -5,465 |
-| rft_recov | 65,379 | 9,424 | -3,947 |
-| rft_syst | 322,893 | 73,811 | -710 |
-| rft_dec | 71,067 | 12,321 | -10,605 |
-| rft_csr | 85,854 | 12,323 | -7,291 |
+| calendar | 456 of 456 (100%) | 1,159 of 1,225 (94.6%) | 91 of 95 |
+| ratio | 472 of 472 (100%) | 1,163 of 1,251 (93.0%) | 80 of 91, 4 excluded |
 
-No unit meets 2.56 ns yet. The worst paths are high-fanout selects and the
-register read mux, which `repair_design` without placement buffers only in
-part, and the classifier's compare chain in `rft_arb`. The layout (`make pnr`)
-has not been run.
+The target is 90% of lines and branches. The bins not hit are listed under
+known issues.
 
-Formal proofs, `make formal` (outside CI, about 25 minutes): 14 passed and 2
-failed. The ratio-build walk and merge proofs are undecided after 600 s.
-Murphi models, `make model` (outside CI): all four runs pass. The mutation
-run, `make mutants` (outside CI, about 40 minutes), applies the 30 deliberate
-faults of `dv/tests/cases/mutants.tsv` to copies of the RTL. The full run
-killed 24 and left 1 waived with its reason and 5 surviving. Five new tests
-were then added, and a run of those five rows killed all of them, so the table
-now stands at 29 killed and 1 waived. The full run has not been repeated.
+Formal proofs, `make formal`: 14 SymbiYosys runs and 12 Verilator runs with
+the same properties bound in, run in parallel within `FORMAL_JOBS` (default:
+every core), each failing at its own time limit. The ratio-build walk and
+merge proofs are decided by k-induction with helper assertions at 16-bit leg
+prices, and the classifier with the undo journal is proved to apply every
+sequence exactly once and in order to a depth of 30 cycles. The proofs and
+what they leave out are described in `doc/verification.rst`. Murphi models,
+`make model` (outside CI): all four runs pass.
+
+Mutation, `make mutants`: 25 deliberate test bugs, each applied to a copy of
+the RTL and run against its own test. The table started with 30 rows, and
+five left it because the RTL changes that followed removed their lines. One
+row is waived with its reason.
+
+Synthesis before placement, measured by `make synth` (Yosys and ABC on ASAP7
+RVT cells at the slow corner, each unit of the calendar build on its own, RAM
+arrays as macro black boxes, then OpenROAD `repair_design` and timing against
+2.56 ns with a quarter of the period assumed outside each unit port). Nets of
+thousands of loads are left unbuffered before placement, so these figures
+overstate the problem where such a net is on the path.
+
+| unit | cells | worst slack (ps) | RTL |
+| --- | --- | --- | --- |
+| rft_rx | 5,081 | -775 | before the checksum reset |
+| rft_arb | 28,872 | -298 | current |
+| rft_book | 108,868 | -5,465 | before the kept S and the journal replay |
+| rft_recov | 65,379 | -3,947 | before the replay queue |
+| rft_syst | 322,893 | -710 | before the event-state change |
+| rft_dec | 48,508 | -155 | current |
+| rft_csr | 86,969 | -1,737 | current |
+
+Placed timing, measured by `make pnr-place` (OpenROAD-flow-scripts on ASAP7,
+each unit of the calendar build on its own at full size, RAMs over 4,096 bits
+on the register-file macros, floorplan, global placement, `repair_design`,
+detailed placement and `repair_timing`, setup at the slow corner against
+2.56 ns with a quarter of the period outside each unit port). Logic depth
+counts the cells of the worst path other than buffers and inverters.
+
+| unit | worst slack WC (ps) | logic depth | cells | RTL |
+| --- | --- | --- | --- | --- |
+| rft_rx | +948.9 | 15 | 7,716 | before the checksum reset |
+| rft_arb | -2.8 | 28 | 45,262 | before the classifier rework |
+| rft_dec | +279.3 after `repair_design`; detailed placement failed | 11 | 86,447 | current but for the last squash change |
+| rft_csr | +223.9 (reset recovery; worst data path about +1,000) | 0 | 128,135 | current |
+
+`rft_book`, `rft_recov` and `rft_syst` have not been placed. `make pnr`
+(routing, hold and the fast corner) has not been run. The netlist test has
+been run for `rft_rx` alone: its synthesized netlist in Icarus, started from
+unknown values, leaves reset with every control output known and passes 12
+frames (`dv/netlist/run_rx.sh`).
 
 ## Known issues
 
 Each line is a missing feature, a missed target or a known weakness, with its
 reason.
 
-- Timing: no unit meets 2.56 ns in `make synth` (table above). The classifier
-  compare chain in `rft_arb`, the register read mux in `rft_csr`, and
-  high-fanout selects in `rft_book`, `rft_dec` and `rft_recov` need RTL
-  pipelining and a placed run. `make pnr` and the netlist test are not built.
-- A snapshot's S is not kept per recovered instrument in the RTL, so a
-  rollback after a snapshot newer than C can apply a message twice (the
-  specification's rule under "Rollback and retraction"; review row DR-11).
-  This is a known data corruption case.
-- The replay continues from the replay pool only, not into the instrument's
-  buffered entries still in the journal, so an instrument can become valid
-  while one of its buffered messages is still in the journal (review row
-  DR-3). Known data corruption case, not hit by the tests.
-- A stale mark set by an integrity failure is not cleared when the rollback
-  undoes that entry, so such an instrument waits for a snapshot.
-- Snapshots are decided one at a time, including their replay, and "ignored
-  while a replay runs" is only approximated. The snapshot buffer holds 128
-  messages and drops whole frames (counted as malformed) if the book holds
-  snapshot writes back for long.
-- Replay pool entries that fall behind the drag bound (C - 2^30) are never
-  dropped, and the drag itself is never reached in simulation.
+- Timing closure is not shown. Placed figures exist for four units only, and
+  the placed `rft_arb` figure (-2.8 ps) predates its classifier rework. The
+  drain to `drain_ready` path of `rft_arb` is still combinational from port
+  to port. `rft_book` and `rft_recov` fail by several nanoseconds before
+  placement, and they and `rft_syst` have not been placed, because each run
+  took 15 to 55 minutes on the shared machine. `make pnr` (routing, DRC,
+  hold, the fast corner) has not been run, and the netlist test covers
+  `rft_rx` only.
+- Replays run one at a time in the order of their snapshots, so an
+  instrument whose replay waits behind others is valid later than 600 cycles
+  after its snapshot. In `snap64` the later three of four instruments with
+  256 buffered incrementals each were valid after 535, 765 and 947 cycles.
+- The last step of a replay scans the journal from its oldest entry, one
+  entry per cycle, instead of following the instrument's chain, so it costs
+  up to 256 cycles whatever the number of the instrument's entries.
+- The drag of F and R and the replay pool's drag discard act only 2^30
+  sequences behind C, which no simulation reaches (mutant m06 is waived for
+  this reason).
+- With frame tags narrower than 8 bits, a line can reuse a bad frame's tag
+  during its rollback and the forward walk can apply that frame's entries
+  again. A bounded proof at 2-bit tags still finds a case at step 26. The
+  shipped 8-bit tags would need 255 frames within one rollback.
+- A squashed decision keeps its decision-queue slot until it reaches the
+  head, so during a long stall squashed entries behind a live head can make
+  new live decisions drop (counted) although fewer than 16 live ones wait.
+- In a probe with about 220 back-to-back bad frames, each with a good copy on
+  the other line two beats later, the shadow and duplicate counters differed
+  from the reference model (239 against 335). The cause has not been traced.
+- Two new combinational paths cross units and have not been timed: a journal
+  retirement into the pool holds back the end of the pool walk, and a gap
+  expiry or stale request stops the journal scan in the same cycle.
+- Line heads pause for one cycle whenever their channel has a first good
+  frame, a snapshot start, a rewind or an expiry.
+- The line queues stamp arrivals with 16 bits, so the older-first merge is
+  lost if one line's head waits 32k cycles longer than the other's.
 - The per-line tag hold for tag reuse holds the whole line, including queued
   messages of the previous frame, and the journal-full kill may come a few
   cycles earlier than the reference model's.
-- The line queues stamp arrivals with 16 bits, so the older-first merge is
-  lost if one line's head waits 32k cycles longer than the other's.
-- Up to 32 retracts per line wait while `m_axis_dec_tready` is low; a 33rd
-  would be lost (an assertion fires).
-- Coverage (`make coverage`) is not built, and `make formal` and
-  `make mutants` are not yet part of CI because of their run time.
-- Two formal proofs (ratio-build walk and merge) are undecided after 600 s
-  and count as failures of `make formal`.
-- The top-level testbench compares decisions by value after a rollback and
-  does not flag a repeated decision; counters 16 to 19, 33 to 36 and 38 are
-  not compared because they depend on timing, and the reference model makes
-  jobs, replay and rollback instant.
+- Counters 16 to 19, 33 to 36 and 38 are not compared by the top-level
+  testbench, because they depend on timing and the reference model makes
+  jobs, replay and rollback instant. Where the block coalesced jobs, dropped
+  decisions or met an uncorrectable error, its decision list may be shorter
+  than the model's, and only its order and its last decision per spread and
+  direction are checked.
+- Cover-point bins not hit: line-queue overflow on A and B, snapshot frames
+  dropped for lack of room, and reorder window drops in both builds; in the
+  ratio build also ECC corrected and uncorrected, snapshots refused for
+  journal entries, a bad frame on line B, and register writes into the
+  counter, sequence and stale regions. The ECC tests run in the calendar
+  build only.
+- The mutation table holds 25 rows, not 30. No rows have been drawn to
+  replace the five whose lines are gone, because the draw script has no mode
+  that adds rows yet.
+- The formal sequencing proof of the classifier with the journal is bounded
+  (30 cycles, 3-bit tags, frames at least 10 cycles apart), the ratio-build
+  array proofs use 16-bit leg prices, and the helper assertions of the walk
+  proofs run only in the proofs.
+- `rft_book` and `rft_book_journal` are past the guideline of about 600
+  lines of logic.
 - Tests with line skew, back-pressure or heavy traffic measure decisions up
   to 55 cycles after the first arrival of the event's last message, which
   includes waiting for a gap to fill or for a busy array. They are recorded,
