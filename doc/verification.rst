@@ -185,12 +185,10 @@ its first decision a second time with a new number. ``startup``,
 ``book_ops``, ``random 1``, ``fanout3`` and ``stress 1`` then fail with the
 one-to-one match and pass with the earlier check by value.
 
-The last full run of ``make coverage`` (330 tests, all passing, with 45
-calendar and 13 ratio top-level runs, before the lists grew) gave these
-figures. Line points of both builds are all hit once the assertion blocks and
-the constant functions of the SECDED code are excluded. The calendar build
-meets the branch target, and the ratio build does not, so ``make coverage``
-fails on it.
+The last full run of ``make coverage`` (385 tests, all passing, with 56
+calendar and 62 ratio top-level runs) gave these figures. Line points of both
+builds are all hit once the assertion blocks and the constant functions of the
+SECDED code are excluded, and both builds meet the branch target.
 
 .. list-table:: Branch coverage per unit
    :header-rows: 1
@@ -199,58 +197,50 @@ fails on it.
      - calendar build
      - ratio build
    * - rx
-     - 104/106 (98.1%)
-     - 101/106 (95.3%)
+     - 105/107 (98.1%)
+     - 105/107 (98.1%)
    * - arb
-     - 115/123 (93.5%)
-     - 95/123 (77.2%)
+     - 144/156 (92.3%)
+     - 144/156 (92.3%)
    * - book
-     - 209/213 (98.1%)
-     - 190/213 (89.2%)
+     - 267/277 (96.4%)
+     - 249/277 (89.9%)
    * - recov
-     - 212/224 (94.6%)
-     - 170/224 (75.9%)
+     - 245/256 (95.7%)
+     - 241/256 (94.1%)
    * - syst
      - 96/97 (99.0%)
      - 121/123 (98.4%)
    * - dec
-     - 119/124 (96.0%)
-     - 120/124 (96.8%)
+     - 123/127 (96.9%)
+     - 124/127 (97.6%)
    * - csr
-     - 131/141 (92.9%)
-     - 131/141 (92.9%)
+     - 149/175 (85.1%)
+     - 149/175 (85.1%)
    * - common and top
      - 30/30 (100%)
-     - 28/30 (93.3%)
+     - 30/30 (100%)
    * - all
-     - 1016/1058 (96.0%)
-     - 956/1084 (88.2%)
+     - 1159/1225 (94.6%)
+     - 1163/1251 (93.0%)
 
-In that run the ratio build had 13 top-level tests, none of which exercised gaps,
-expiry, ECC errors, snapshots other than a plain accepted one, the replay
-pool or the reorder window. That is where its missing branches were
-(``rft_arb_channels``, ``rft_recov_pool``, ``rft_recov_snap`` and
-``rft_recov_window``), and running the recovery and error tests of the
-calendar list on the ratio build is the first step. Ten arms in ``rft_csr``
-can never be taken in either build, because they guard an index past the
-build's number of channels, instruments or spreads and the shipped builds
-have the full numbers.
+Ten arms in ``rft_csr`` can never be taken in either build, because they
+guard an index past the build's number of channels, instruments or spreads
+and the shipped builds have the full numbers. They are not excluded yet.
 
 .. list-table:: Cover point holes
    :header-rows: 1
 
    * - build
      - bins not hit
-   * - calendar (86 of 95 hit)
-     - queue overflow on lines A and B, a snapshot frame with no room, a
-       snapshot rejected for the journal, a reorder window drop, a bad frame
-       on line B, and writes into the sequence view, counters and stale map
-   * - ratio (61 of 91 hit, 4 excluded)
-     - the calendar holes, and besides these ahead, gap, expiry, ECC
-       corrected and uncorrected, journal full, a dropped decision, pool
-       discard, every snapshot outcome other than applied, malformed frames
-       on every line, header drops on lines B and S, bad frames on lines B and
-       S, and reads of the instrument, spread and threshold registers
+   * - calendar (91 of 95 hit)
+     - queue overflow on lines A and B, a snapshot frame with no room, and a
+       reorder window drop
+   * - ratio (80 of 91 hit, 4 excluded)
+     - the calendar holes, and besides these ECC corrected and uncorrected
+       (the ECC tests run in the calendar build only), a snapshot rejected
+       for the journal, a bad frame on line B, and writes into the counters,
+       the sequence view and the stale map
 
 Formal proofs
 -------------
