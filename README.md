@@ -97,18 +97,18 @@ specification.
 | --- | --- | --- | --- |
 | first decision beat after the end-of-event message's last byte, array idle | 20 (24 ratio) cycles | 16 (mostly 14) | 16 |
 | every decision of an event on a leg in three spreads, both sides firing (`fanout3`) | 20 (24 ratio) cycles | 19 | 21 |
-| recomputed ladder readable with its new version | 48 cycles | 38 | 38 |
+| recomputed ladder readable with its new version | 48 cycles | 38 | 39 |
 | retract beat after the bad frame's `tlast` beat, `tready` high | 4 cycles | 3 | 3 |
 | retracts lost during 5,000 cycles of `tready` low with bad frames on both lines (`retract_stall`) | none | none | none |
-| instrument with 256 buffered incrementals valid after its snapshot's last message (`replay256`) | 600 cycles | 284 | 288 |
-| 64 snapshots back to back, four instruments with 256 buffered incrementals each (`snap64`) | 600 cycles, no frame dropped | 297, 535, 765, 947; none dropped | 297, 535, 765, 955; none dropped |
+| instrument with 256 buffered incrementals valid after its snapshot's last message (`replay256`) | 600 cycles | 285 | 290 |
+| 64 snapshots back to back, four instruments with 256 buffered incrementals each (`snap64`) | 600 cycles, no frame dropped | 299, 539, 767, 956; none dropped | 298, 538, 766, 955; none dropped |
 | input loss and coalesced jobs at line rate, three spreads per leg (`line_rate`, `ratio_line_rate`) | 0 and 0 | 0 and 0 | 0 and 0 |
 | 16 spreads on one leg at line rate (`fanout16`) | no loss, coalescing counted | 0 lost, 5,358 coalesced | 0 lost, 5,358 coalesced |
 
-`make test` runs 385 tests, and all pass: the reference model's self-check,
-the register header check, the unit testbenches of `rft_book` and
-`rft_syst`, the calendar build's top-level list (57 runs) and the ratio
-build's (63 runs). Each suite prints one line per test and a closing
+`make test` runs 395 tests, and all pass: the reference model's self-check
+(215), the register header check (5), the unit testbenches of `rft_book` (14)
+and `rft_syst` (43), the calendar build's top-level list (56 runs) and the
+ratio build's (62 runs). Each suite prints one line per test and a closing
 `N passed, N failed` line. The decision scoreboard matches every live
 decision of the block to one decision of the reference model. A copy of the
 RTL whose `rft_dec` sends one decision twice fails `startup`, `book_ops`,
@@ -194,7 +194,7 @@ reason.
 - Replays run one at a time in the order of their snapshots, so an
   instrument whose replay waits behind others is valid later than 600 cycles
   after its snapshot. In `snap64` the later three of four instruments with
-  256 buffered incrementals each were valid after 535, 765 and 947 cycles.
+  256 buffered incrementals each were valid after 539, 767 and 956 cycles.
 - The last step of a replay scans the journal from its oldest entry, one
   entry per cycle, instead of following the instrument's chain, so it costs
   up to 256 cycles whatever the number of the instrument's entries.
@@ -242,10 +242,13 @@ reason.
   proofs run only in the proofs.
 - `rft_book` and `rft_book_journal` are past the guideline of about 600
   lines of logic.
-- Tests with line skew, back-pressure or heavy traffic measure decisions up
-  to 55 cycles after the first arrival of the event's last message, which
-  includes waiting for a gap to fill or for a busy array. They are recorded,
-  not checked against the bound, and have not been analysed one by one.
+- Tests with line skew, back-pressure, rollbacks, replays or heavy traffic
+  measure decisions up to 100 cycles after the first arrival of the event's
+  last message (`bad_frame`, `held_entry_replay`), and retracts up to 20
+  cycles after the bad end while `m_axis_dec_tready` toggles (`stress`).
+  These include waiting for a rollback, a replay, a gap to fill, a busy array
+  or the consumer. They are recorded, not checked against the bounds, and
+  have not been analysed one by one.
 - The testbench is built with Verilator's lint and style warnings off; the
   RTL is lint-clean with `-Wall`.
 - The array carries about 168,000 flops in the calendar build (112,000 in the
