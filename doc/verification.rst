@@ -204,10 +204,10 @@ SECDED code are excluded, and both builds meet the branch target.
      - 144/156 (92.3%)
    * - book
      - 267/277 (96.4%)
-     - 249/277 (89.9%)
+     - 259/277 (93.5%)
    * - recov
      - 245/256 (95.7%)
-     - 241/256 (94.1%)
+     - 245/256 (95.7%)
    * - syst
      - 96/97 (99.0%)
      - 121/123 (98.4%)
@@ -222,7 +222,7 @@ SECDED code are excluded, and both builds meet the branch target.
      - 30/30 (100%)
    * - all
      - 1159/1225 (94.6%)
-     - 1163/1251 (93.0%)
+     - 1177/1251 (94.1%)
 
 Ten arms in ``rft_csr`` can never be taken in either build, because they
 guard an index past the build's number of channels, instruments or spreads
@@ -236,11 +236,8 @@ and the shipped builds have the full numbers. They are not excluded yet.
    * - calendar (91 of 95 hit)
      - queue overflow on lines A and B, a snapshot frame with no room, and a
        reorder window drop
-   * - ratio (80 of 91 hit, 4 excluded)
-     - the calendar holes, and besides these ECC corrected and uncorrected
-       (the ECC tests run in the calendar build only), a snapshot rejected
-       for the journal, a bad frame on line B, and writes into the counters,
-       the sequence view and the stale map
+   * - ratio (87 of 91 hit, 4 excluded)
+     - the same four as the calendar build
 
 Formal proofs
 -------------

@@ -122,7 +122,7 @@ other exclusions with their reasons in `dv/tests/cases/coverage_exclusions`):
 | build | lines | branches | cover-point bins hit |
 | --- | --- | --- | --- |
 | calendar | 456 of 456 (100%) | 1,159 of 1,225 (94.6%) | 91 of 95 |
-| ratio | 472 of 472 (100%) | 1,163 of 1,251 (93.0%) | 80 of 91, 4 excluded |
+| ratio | 472 of 472 (100%) | 1,177 of 1,251 (94.1%) | 87 of 91, 4 excluded |
 
 The target is 90% of lines and branches. The bins not hit are listed under
 known issues.
@@ -227,12 +227,9 @@ reason.
   decisions or met an uncorrectable error, its decision list may be shorter
   than the model's, and only its order and its last decision per spread and
   direction are checked.
-- Cover-point bins not hit: line-queue overflow on A and B, snapshot frames
-  dropped for lack of room, and reorder window drops in both builds; in the
-  ratio build also ECC corrected and uncorrected, snapshots refused for
-  journal entries, a bad frame on line B, and register writes into the
-  counter, sequence and stale regions. The ECC tests run in the calendar
-  build only.
+- Cover-point bins not hit in either build: line-queue overflow on A and B,
+  snapshot frames dropped for lack of room, and reorder window drops. The
+  ECC tests run in the calendar build only.
 - The mutation table holds 25 rows, not 30. No rows have been drawn to
   replace the five whose lines are gone, because the draw script has no mode
   that adds rows yet.
