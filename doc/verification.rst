@@ -689,9 +689,11 @@ they trail C by more than 2^30 sequences, which no simulation can reach.
 The RTL changes that followed rewrote four of the drawn lines, so rows m05
 (``rft_arb_channels.sv:303``), m07 (``rft_book.sv:137``), m26
 (``rft_dec_queue.sv:65``) and m28 (``rft_dec_result.sv:201``) have left the
-table. So has m22 (``rft_syst_sched.sv:246``), because the scheduler now keeps
-each channel's event state from before every apply instead of the end flags.
-The table holds 25 rows, and no rows have been drawn to replace them.
+table. So have m22 (``rft_syst_sched.sv:246``), because the scheduler now
+keeps each channel's event state from before every apply instead of the end
+flags, and m29 (``rft_csr.sv:242``), because the register read path is now
+split into banks. The table holds 24 rows, and no rows have been drawn to
+replace them.
 
 The tests added for the survivors all pass on the unchanged design.
 

@@ -137,9 +137,9 @@ in 707 s on eight cores. The proofs and
 what they leave out are described in `doc/verification.rst`. Murphi models,
 `make model` (outside CI): all four runs pass.
 
-Mutation, `make mutants`: 25 deliberate test bugs, each applied to a copy of
+Mutation, `make mutants`: 24 deliberate test bugs, each applied to a copy of
 the RTL and run against its own test. The table started with 30 rows, and
-five left it because the RTL changes that followed removed their lines. One
+six left it because the RTL changes that followed removed their lines. One
 row is waived with its reason.
 
 Synthesis before placement, measured by `make synth` (Yosys and ABC on ASAP7
@@ -231,8 +231,8 @@ reason.
 - Cover-point bins not hit in either build: line-queue overflow on A and B,
   snapshot frames dropped for lack of room, and reorder window drops. The
   ECC tests run in the calendar build only.
-- The mutation table holds 25 rows, not 30. No rows have been drawn to
-  replace the five whose lines are gone, because the draw script has no mode
+- The mutation table holds 24 rows, not 30. No rows have been drawn to
+  replace the six whose lines are gone, because the draw script has no mode
   that adds rows yet.
 - The formal sequencing proof of the classifier with the journal is bounded
   (30 cycles, 3-bit tags, frames at least 10 cycles apart), the ratio-build
