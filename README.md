@@ -139,8 +139,15 @@ what they leave out are described in `doc/verification.rst`. Murphi models,
 
 Mutation, `make mutants`: 24 deliberate test bugs, each applied to a copy of
 the RTL and run against its own test. The table started with 30 rows, and
-six left it because the RTL changes that followed removed their lines. One
-row is waived with its reason.
+six left it because the RTL changes that followed removed their lines. The
+last full run killed 23 and left none surviving, and one row is waived with
+its reason (`doc/verification.rst` lists every row's outcome).
+
+A full run of `.ci/run` on this machine (eight cores) took 52 minutes:
+`make lint` 75 s, `make test` 539 s, `make elab` 34 s, `make coverage` 527 s,
+`make formal` 707 s and `make mutants` 1,259 s. In that run `make mutants`
+failed on row m29, whose line was gone, and the row has since left the
+table.
 
 Synthesis before placement, measured by `make synth` (Yosys and ABC on ASAP7
 RVT cells at the slow corner, each unit of the calendar build on its own, RAM
