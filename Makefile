@@ -26,11 +26,11 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	mkdir -p $(BUILD)/elab
 	RFT_FILELIST=rtl/rft_$*.f TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl
 
-# Unit and top-level tests
+# Unit and top-level tests, with the coverage counters that make coverage reads
 test:
-	scripts/run_tests.sh
+	COVERAGE=1 scripts/run_tests.sh
 
-# Coverage: every suite of make test with line, branch and cover-point counters, then the report
+# Coverage of the last make test, which runs again first if the sources have changed since
 coverage:
 	scripts/coverage.sh
 

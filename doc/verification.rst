@@ -94,9 +94,11 @@ failed the check, while the unchanged files pass:
 Coverage
 --------
 
-``make coverage`` runs every suite of ``make test`` with the same lists and
-checks, on Verilator builds with ``--coverage-line`` and ``--coverage-user``,
-so its verdict on the tests is that of ``make test``. Each top-level run and
+``make test`` builds every suite with Verilator's ``--coverage-line`` and
+``--coverage-user``, and ``make coverage`` reports on the data of the last
+``make test``. Where that run is missing, failed, or was taken from other
+sources (a digest of ``rtl/``, ``dv/`` and ``scripts/`` tells), ``make
+coverage`` runs every suite first, with the same lists and checks. Each top-level run and
 each unit testbench writes its own data file, and
 ``scripts/coverage_report.py`` merges them per build. The calendar build takes
 ``dv/tb``, the book testbench, the calendar array testbench and the calendar
@@ -109,7 +111,7 @@ Only files of the build's file list under ``rtl/`` are counted, because
 statement block, and a branch point is one arm of an ``if`` or ``case``. The
 target is 90% of line points and 90% of branch points in each build, and the
 report also gives the figures per unit (the folders of ``rtl/``) and writes
-every point not hit to ``build/coverage/uncovered-<build>.txt``. A point can
+every point not hit to ``build/uncovered-<build>.txt``. A point can
 be left out only by a line in ``dv/tests/cases/coverage_exclusions`` with its
 reason, and a line there that matches nothing fails the report.
 

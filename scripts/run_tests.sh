@@ -52,6 +52,8 @@ run_suite() {
   esac
 }
 
+rm -f "$build/logs/coverage.stamp"
+digest=$("$root/scripts/source_digest.sh")
 start=$(date +%s)
 for suite in "${suites[@]}"; do
   name=$(echo "$suite" | tr '/' '_')
@@ -97,6 +99,12 @@ for suite in "${suites[@]}"; do
     esac
   done < <(grep -E '^(PASS|FAIL) ' "$log")
 done
+
+# The coverage data of this run is marked with the sources it was taken from, so that
+# make coverage can report on it instead of running every suite again
+if [ "${COVERAGE:-0}" = 1 ]; then
+  echo "$digest $failed $broken" >"$build/logs/coverage.stamp"
+fi
 
 echo "$(( $(date +%s) - start )) s on $cores cores"
 echo "known failures: $known_failed, broken suites: $broken"

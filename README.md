@@ -74,7 +74,7 @@ make lint test elab coverage formal mutants
 | `make lint` | Verilator `-Wall` and slang on the calendar and ratio builds |
 | `make test` | the reference model's self-check, the register header check, the unit testbenches of `rft_book` and `rft_syst`, and the top-level tests of `dv/tests/cases/calendar.list` and `ratio.list` |
 | `make elab` | Yosys reads each build and checks for latches, combinational loops and undriven or multiply driven nets |
-| `make coverage` | every suite of `make test` again on coverage builds, then RTL line and branch coverage per build and unit and the test plan's cover points |
+| `make coverage` | RTL line and branch coverage per build and unit and the test plan's cover points, from the counters of the last `make test` (every suite runs again first if the sources have changed since) |
 | `make formal` | the SymbiYosys proofs and the Verilator runs with the same properties bound in |
 | `make mutants` | the deliberate test bugs of `dv/tests/cases/mutants.tsv`, each on its own copy of the RTL against its own test |
 | `make model` | the Murphi models of the sequencing protocol (outside CI; needs the Debian package rumur) |
