@@ -74,7 +74,7 @@ module rft_ram_1r1w #(
               .raddr_in(wide_read_addr[MACRO_ADDR_W-1:0]),
               .waddr_in(wide_write_addr[MACRO_ADDR_W-1:0]),
               .wdata_in(padded_write_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in({MACRO_WIDTH{1'b1}}),
+              .wmask_in({MACRO_WIDTH{bank_write_enable}}),
               .rdata_out(bank_read_data[bank][column*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end else if (MACRO_DEPTH == 64) begin : g_64x64
@@ -86,7 +86,7 @@ module rft_ram_1r1w #(
               .raddr_in(wide_read_addr[MACRO_ADDR_W-1:0]),
               .waddr_in(wide_write_addr[MACRO_ADDR_W-1:0]),
               .wdata_in(padded_write_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in({MACRO_WIDTH{1'b1}}),
+              .wmask_in({MACRO_WIDTH{bank_write_enable}}),
               .rdata_out(bank_read_data[bank][column*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end else begin : g_32x46
@@ -98,7 +98,7 @@ module rft_ram_1r1w #(
               .raddr_in(wide_read_addr[MACRO_ADDR_W-1:0]),
               .waddr_in(wide_write_addr[MACRO_ADDR_W-1:0]),
               .wdata_in(padded_write_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in({MACRO_WIDTH{1'b1}}),
+              .wmask_in({MACRO_WIDTH{bank_write_enable}}),
               .rdata_out(bank_read_data[bank][column*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end
