@@ -2,9 +2,29 @@
 RFT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 RFT_UNIT ?= rft_rx
 
-# Reduced configuration of the array: four levels instead of ten. The cells, the merge and the
-# walks keep their per-level logic, only their number and the ladder width shrink.
+# Reduced configurations
+# A unit past about 40,000 cells is laid out at a smaller configuration, because a larger
+# one does not fit the memory of the layout machine. Only counts and depths shrink. Prices,
+# quantities, sequences and tags keep their widths, so every kind of path stays in the unit.
+
+# Two channels instead of four. The sequence state and the gap timer are one copy per channel
+# and the channel index keeps its two bits, so only the channel mux loses a level. Synthesis
+# gives 29,941 cells against 41,408 at full size.
+RFT_CFG_rft_arb = '{instruments:256,levels:10,spreads:64,channels:2,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:256,pool_depth:1024,window_depth:128,staging_depth:64,line_queue_depth:256,decision_queue_depth:16,tag_width:8,seq_width:32}
+
+# Sixteen instruments and four spreads. Every instrument, spread and threshold register is
+# another copy of the same write and read logic, while the counters, the AXI4-Lite path and
+# the banked read mux keep their full size. Synthesis gives 29,336 cells against 97,714, and
+# 13,508 of them are the buffers on register outputs that are constant at this size.
+RFT_CFG_rft_csr = '{instruments:16,levels:10,spreads:4,channels:4,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:256,pool_depth:1024,window_depth:128,staging_depth:64,line_queue_depth:256,decision_queue_depth:16,tag_width:8,seq_width:32}
+
+# Four levels instead of ten for the array. The cells, the merge and the walks keep their
+# per-level logic, only their number shrinks. This is still 86,302 cells after synthesis
+# (measured with 16 spreads), 27,153 of them flops of rows that keep the ten-level width, so
+# the array is not routed on this machine.
 RFT_CFG_rft_syst = '{instruments:256,levels:4,spreads:64,channels:4,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:256,pool_depth:1024,window_depth:128,staging_depth:64,line_queue_depth:256,decision_queue_depth:16,tag_width:8,seq_width:32}
+
+# The per-unit value can be overridden from the environment, for example to size a run
 RFT_CFG ?= $(RFT_CFG_$(RFT_UNIT))
 
 export PLATFORM = asap7
