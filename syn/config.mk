@@ -31,8 +31,12 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(RFT_UNIT)
 export DESIGN_NICKNAME = $(RFT_UNIT)
 
-# Sources: the calendar build without the top, RAMs through the macro wrapper
-export VERILOG_FILES = $(filter-out %/rft_top.sv %/rtl/common/rft_ram_1r1w.sv, \
+# Sources: the calendar build, RAMs through the macro wrapper, the top only when it is the unit
+RFT_SKIPPED = %/rtl/common/rft_ram_1r1w.sv
+ifneq ($(RFT_UNIT),rft_top)
+RFT_SKIPPED += %/rft_top.sv
+endif
+export VERILOG_FILES = $(filter-out $(RFT_SKIPPED), \
   $(addprefix $(RFT_ROOT)/,$(shell cat $(RFT_ROOT)/rtl/rft_calendar.f))) \
   $(RFT_ROOT)/syn/rft_ram_1r1w_macro.sv
 export SDC_FILE = $(RFT_ROOT)/syn/rft.sdc
