@@ -3,9 +3,9 @@
 // operation overwrote or shifted out. The oldest entry retires once its frame
 // has ended good. A bad frame end starts the rollback walk: back from the
 // newest entry to the frame's oldest, undoing applied entries, then forward
-// over the same range, resubmitting the entries of other frames on redo. The
-// last step of a replay scans the journal from its oldest entry and hands the
-// instrument's buffered entries to the book, which converts them in place.
+// over the same range, resubmitting the entries of other frames on redo.
+// Buffered entries are also linked in a chain per instrument, which the last
+// step of a replay follows to hand them to the book for conversion in place.
 module rft_book_journal
   import rft_pkg::*;
   import rft_book_pkg::*;
@@ -132,6 +132,7 @@ module rft_book_journal
   typedef struct packed {
     logic [IDX_W-1:0]   index;
     logic               dead;
+    logic [IDX_W-1:0]   prev;
     rft_level_t         converted_saved;
     rft_journal_entry_t entry;
   } prefetch_t;
@@ -219,10 +220,16 @@ module rft_book_journal
   logic                     scan_running;
   logic                     scan_issue;
   logic       [  IDX_W-1:0] scan_index;
+  logic       [  IDX_W-1:0] scan_last;
   logic       [COUNT_W-1:0] scan_ahead;
   logic                     scan_inflight;
   logic       [  IDX_W-1:0] scan_inflight_index;
   logic                     scan_match;
+
+  // Instrument chains of buffered entries
+  logic                     write_chained;
+  logic       [  IDX_W-1:0] write_prev;
+  logic       [  IDX_W-1:0] prev_read_data;
 
   // Entry RAM, and the saved words of entries that a replay converted
   logic       [  IDX_W-1:0] entry_read_addr;
@@ -256,6 +263,19 @@ module rft_book_journal
       .read_enable(issue),
       .read_addr(read_index),
       .read_data(saved_read_data)
+  );
+
+  rft_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(IDX_W)
+  ) u_chain_prev (
+      .clk(clk),
+      .write_enable(write_valid && write_chained),
+      .write_addr(write_index),
+      .write_data(write_prev),
+      .read_enable(issue),
+      .read_addr(read_index),
+      .read_data(prev_read_data)
   );
 
   // Reads run ahead of their use through a small FIFO, from the head in
@@ -292,7 +312,7 @@ module rft_book_journal
       .rst_n(rst_n),
       .flush(prefetch_flush),
       .push(inflight),
-      .push_data({inflight_index, read_dead, saved_read_data, read_data}),
+      .push_data({inflight_index, read_dead, prev_read_data, saved_read_data, read_data}),
       .full(prefetch_full),
       .pop(pop),
       .pop_data(front),
@@ -808,24 +828,99 @@ module rft_book_journal
     for (int unsigned i = 0; i < INSTRUMENTS; i++) journal_applied[i] = applied_count[i] != '0;
   end
 
+  // Instrument chains
+  // Each buffered entry is linked behind the newest buffered entry of its
+  // instrument as it is written. Retirement takes entries off the head and
+  // the back walk of a rollback takes them off the tail, so a chain always
+  // runs in journal order. A converted entry stays in its chain until it
+  // leaves the journal, and the scan passes over it.
+  logic [      IDX_W-1:0] chain_next     [      DEPTH];
+  logic [      IDX_W-1:0] chain_head     [INSTRUMENTS];
+  logic [      IDX_W-1:0] chain_tail     [INSTRUMENTS];
+  logic [INSTRUMENTS-1:0] chain_valid;
+  logic [INST_ADDR_W-1:0] write_inst;
+  logic [INST_ADDR_W-1:0] front_inst;
+  logic                   front_chained;
+  logic                   front_last;
+  logic                   retire_chained;
+  logic                   unwind_chained;
+  logic                   write_link;
+
+  assign write_inst = write_entry.cls.msg.instrument[INST_ADDR_W-1:0];
+  assign write_chained = write_entry.kind == RFT_JOURNAL_BUFFERED;
+  assign write_prev = chain_tail[write_inst];
+  assign front_inst = front.entry.cls.msg.instrument[INST_ADDR_W-1:0];
+  assign front_chained = front.entry.kind == RFT_JOURNAL_BUFFERED;
+  assign front_last = front.index == chain_tail[front_inst];
+  assign retire_chained = retire_now && front_chained;
+  assign unwind_chained = (state == WALK_BACK) && pop && front_chained;
+
+  // A retirement that empties the chain in the cycle of an append starts it again
+  assign write_link = chain_valid[write_inst] &&
+      !(retire_chained && front_last && (front_inst == write_inst));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_valid <= '0;
+    end else begin
+      for (int unsigned i = 0; i < INSTRUMENTS; i++) begin
+        if (retire_chained && front_last && front_inst == INST_ADDR_W'(i)) chain_valid[i] <= 1'b0;
+        if (unwind_chained && front_inst == INST_ADDR_W'(i) && front.index == chain_head[i]) begin
+          chain_valid[i] <= 1'b0;
+        end
+        if (write_valid && write_chained && write_inst == INST_ADDR_W'(i)) chain_valid[i] <= 1'b1;
+      end
+    end
+  end
+
+  // Links are only read behind a valid chain, so they need no reset
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < INSTRUMENTS; i++) begin
+      if (retire_chained && !front_last && front_inst == INST_ADDR_W'(i)) begin
+        chain_head[i] <= chain_next[front.index];
+      end
+      if (unwind_chained && front_inst == INST_ADDR_W'(i)) chain_tail[i] <= front.prev;
+      if (write_valid && write_chained && write_inst == INST_ADDR_W'(i)) begin
+        chain_tail[i] <= write_index;
+        if (!write_link) chain_head[i] <= write_index;
+      end
+    end
+    for (int unsigned e = 0; e < DEPTH; e++) begin
+      if (write_valid && write_chained && write_link && write_prev == IDX_W'(e)) begin
+        chain_next[e] <= write_index;
+      end
+    end
+  end
+
   // Replay scan
-  // The scan starts at the oldest entry and reads one entry per cycle up to
-  // the newest written one. Every buffered entry of the instrument above the
-  // snapshot's S is held for the book, which converts it in place. The head
-  // never retires an entry that the scan has not passed or whose conversion
-  // is still in the pipeline, so none of them can leave for the pool.
+  // The scan follows the instrument's chain from its head and holds every
+  // buffered entry above the snapshot's S for the book, which converts it in
+  // place. The entries that the scan has read and that are still in the
+  // journal are counted in scan_ahead, the newest of them being scan_last,
+  // so the next entry is the chain head while the count is zero and the link
+  // behind scan_last otherwise. The head never retires an entry of the chain
+  // that the scan has not finished with or whose conversion is still in the
+  // pipeline, so none of them can leave for the pool.
   logic     [ RFT_INST_W-1:0]            scan_inst;
+  logic     [INST_ADDR_W-1:0]            scan_inst_index;
   logic     [  RFT_SEQ_W-1:0]            scan_floor;
+  logic                                  scan_more;
   logic                                  scan_hold;
   logic     [      IDX_W-1:0]            scan_hold_index;
   rft_msg_t                              scan_hold_msg;
-  logic     [    COUNT_W-1:0]            scan_unexamined;
-  logic     [      IDX_W-1:0]            scan_oldest;
+  logic     [    COUNT_W-1:0]            scan_finished;
+  logic                                  scan_retired;
+  logic                                  front_unscanned;
   logic     [CONVERT_LAT-1:0]            convert_pending;
   logic     [CONVERT_LAT-1:0][IDX_W-1:0] convert_pending_index;
   logic                                  convert_taken;
   logic                                  front_converting;
   logic                                  scan_moved;
+
+  assign scan_inst_index = scan_inst[INST_ADDR_W-1:0];
+  assign scan_index = (scan_ahead != '0) ? chain_next[scan_last] : chain_head[scan_inst_index];
+  assign scan_more = (scan_ahead != '0) ? (scan_last != chain_tail[scan_inst_index]) :
+      chain_valid[scan_inst_index];
 
   // A new scan waits for the conversions of a cancelled one to leave the
   // pipeline, so that none of their outcomes can stop it
@@ -835,11 +930,11 @@ module rft_book_journal
       !convert_failed[scan_inflight_index] && rft_seq_lt(
       scan_floor, read_entry.cls.msg.seq, CFG.seq_width
   );
-  assign scan_unexamined = scan_ahead - COUNT_W'(scan_hold) - COUNT_W'(scan_inflight);
+  assign scan_finished = scan_ahead - COUNT_W'(scan_hold) - COUNT_W'(scan_inflight);
   assign scan_issue = scan_running && scan_valid && normal && !scan_stopped && !scan_hold &&
-      !(scan_inflight && scan_match) && (scan_ahead != written);
+      !(scan_inflight && scan_match) && scan_more;
   assign scan_finish = scan_running && scan_valid && normal && !scan_stopped && !scan_hold &&
-      !scan_inflight && (scan_ahead == written) && (convert_pending == '0) && !scan_pipe_busy;
+      !scan_inflight && !scan_more && (convert_pending == '0) && !scan_pipe_busy;
 
   assign convert_valid = scan_running && scan_valid && scan_hold && normal && !scan_stopped;
   assign convert = scan_hold_msg;
@@ -853,16 +948,11 @@ module rft_book_journal
     end
   end
 
+  assign front_unscanned = front_chained && (front_inst == scan_inst_index) &&
+      (scan_finished == '0);
   assign scan_blocks_retire = (scan_valid && !scan_running) ||
-      (scan_running && (scan_unexamined == '0 || front_converting));
-
-  // The oldest entry that the scan has not finished with
-  always_comb begin
-    if (scan_hold) scan_oldest = scan_hold_index;
-    else if (scan_inflight) scan_oldest = scan_inflight_index;
-    else scan_oldest = scan_index;
-  end
-
+      (scan_running && (front_unscanned || front_converting));
+  assign scan_retired = retire_chained && (front_inst == scan_inst_index);
   assign scan_moved = rollback_start && start_walk;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -871,7 +961,7 @@ module rft_book_journal
       scan_done <= 1'b0;
       scan_inst <= '0;
       scan_floor <= '0;
-      scan_index <= '0;
+      scan_last <= '0;
       scan_ahead <= '0;
       scan_inflight <= 1'b0;
       scan_inflight_index <= '0;
@@ -889,27 +979,24 @@ module rft_book_journal
         scan_running <= 1'b1;
         scan_inst <= scan_instrument;
         scan_floor <= scan_seq;
-        scan_index <= head_index;
         scan_ahead <= '0;
         scan_hold <= 1'b0;
       end else if (!scan_valid || scan_finish) begin
         scan_running <= 1'b0;
         scan_hold <= 1'b0;
       end else if (scan_moved) begin
-        // The walk rewrites the journal from its first entry on, so the scan
-        // goes back there if it had passed it, and reads every entry again
+        // The back walk cuts the chain at the walk's first entry and the
+        // forward walk links the redone entries again. The scan keeps its
+        // place only if every entry it has finished with lies before the walk,
+        // and otherwise starts over from the chain head.
         scan_hold <= 1'b0;
         scan_inflight <= 1'b0;
-        if (first_offset < scan_unexamined) begin
-          scan_index <= start_first;
-          scan_ahead <= first_offset;
-        end else begin
-          scan_index <= scan_oldest;
-          scan_ahead <= scan_unexamined;
+        if (scan_hold || scan_inflight || (distance(head_index, scan_last) >= first_offset)) begin
+          scan_ahead <= '0;
         end
       end else begin
-        if (scan_issue) scan_index <= advance(scan_index);
-        scan_ahead <= scan_ahead + COUNT_W'(scan_issue) - COUNT_W'(retire_now);
+        if (scan_issue) scan_last <= scan_index;
+        scan_ahead <= scan_ahead + COUNT_W'(scan_issue) - COUNT_W'(scan_retired);
         if (scan_inflight && scan_match) begin
           scan_hold <= 1'b1;
           scan_hold_index <= scan_inflight_index;
@@ -979,6 +1066,26 @@ module rft_book_journal
   assert property (bad_frame_walked);
   assert property (no_classifier_during_undo);
   assert property (redo_stable);
+
+  // Chains leave in journal order from both ends
+  property chain_retire_at_head;
+    @(posedge clk) disable iff (!rst_n)
+        retire_chained |-> chain_valid[front_inst] && chain_head[front_inst] == front.index;
+  endproperty
+  property chain_unwind_at_tail;
+    @(posedge clk) disable iff (!rst_n) unwind_chained |-> chain_valid[front_inst] && front_last;
+  endproperty
+  property no_append_during_unwind;
+    @(posedge clk) disable iff (!rst_n) state == WALK_BACK |-> !write_valid;
+  endproperty
+  property scan_reads_own_chain;
+    @(posedge clk) disable iff (!rst_n)
+        scan_inflight |-> read_entry.cls.msg.instrument[RFT_INST_W-1:0] == scan_inst;
+  endproperty
+  assert property (chain_retire_at_head);
+  assert property (chain_unwind_at_tail);
+  assert property (no_append_during_unwind);
+  assert property (scan_reads_own_chain);
 
   // A kill follows a message without room or a held tag one cycle earlier
   logic kill_reason;
