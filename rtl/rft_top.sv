@@ -168,8 +168,7 @@ module rft_top
   rft_cls_t                                                     pool_push;
   logic                                                         touch_valid;
   logic                                                         unfail_valid;
-  logic                                                         pool_push_now;
-  logic               [         RFT_INST_W-1:0]                 pool_push_now_instrument;
+  logic                                                         pool_closing;
   logic                                                         scan_valid;
   logic               [         RFT_INST_W-1:0]                 scan_instrument;
   logic               [          RFT_SEQ_W-1:0]                 scan_seq;
@@ -389,8 +388,7 @@ module rft_top
       .touch(touch),
       .unfail_valid(unfail_valid),
       .unfail_instrument(unfail_instrument),
-      .pool_push_now(pool_push_now),
-      .pool_push_now_instrument(pool_push_now_instrument),
+      .pool_closing(pool_closing),
       .scan_valid(scan_valid),
       .scan_instrument(scan_instrument),
       .scan_seq(scan_seq),
@@ -450,8 +448,7 @@ module rft_top
       .replay(replay),
       .pool_push_valid(pool_push_valid),
       .pool_push(pool_push),
-      .pool_push_now(pool_push_now),
-      .pool_push_now_instrument(pool_push_now_instrument),
+      .pool_closing(pool_closing),
       .scan_valid(scan_valid),
       .scan_instrument(scan_instrument),
       .scan_seq(scan_seq),

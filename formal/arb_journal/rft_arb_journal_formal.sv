@@ -253,8 +253,6 @@ module rft_arb_journal_formal
   logic      [                    1:0] convert_index;
   logic                                undo_converted_valid;
   logic      [         RFT_INST_W-1:0] undo_converted_instrument;
-  logic                                pool_push_now;
-  logic      [         RFT_INST_W-1:0] pool_push_now_instrument;
 
   rft_book_journal #(
       .CFG(CFG)
@@ -326,8 +324,7 @@ module rft_arb_journal_formal
       .converted_saved('0),
       .undo_converted_valid(undo_converted_valid),
       .undo_converted_instrument(undo_converted_instrument),
-      .pool_push_now(pool_push_now),
-      .pool_push_now_instrument(pool_push_now_instrument)
+      .pool_closing(1'b0)
   );
 
   rft_arb_chain_check #(

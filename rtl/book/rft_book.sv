@@ -68,8 +68,7 @@ module rft_book
     input  rft_cls_t                                  replay,
     output logic                                      pool_push_valid,
     output rft_cls_t                                  pool_push,
-    output logic                                      pool_push_now,
-    output logic            [         RFT_INST_W-1:0] pool_push_now_instrument,
+    input  logic                                      pool_closing,
     input  logic                                      scan_valid,
     input  logic            [         RFT_INST_W-1:0] scan_instrument,
     input  logic            [          RFT_SEQ_W-1:0] scan_seq,
@@ -716,8 +715,7 @@ module rft_book
       .converted_saved(s3_entry.saved),
       .undo_converted_valid(undo_converted_valid),
       .undo_converted_instrument(undo_converted_instrument),
-      .pool_push_now(pool_push_now),
-      .pool_push_now_instrument(pool_push_now_instrument)
+      .pool_closing(pool_closing)
   );
 
   // An apply of the scanned instrument still on its way to the journal

@@ -104,8 +104,7 @@ module rft_book_journal
     input  rft_level_t                  converted_saved,
     output logic                        undo_converted_valid,
     output logic       [RFT_INST_W-1:0] undo_converted_instrument,
-    output logic                        pool_push_now,
-    output logic       [RFT_INST_W-1:0] pool_push_now_instrument
+    input  logic                        pool_closing
 );
 
   localparam int unsigned DEPTH = CFG.journal_depth;
@@ -345,8 +344,12 @@ module rft_book_journal
       front_entry.cls.tag
   )];
   logic scan_blocks_retire;
+  logic pool_blocks_retire;
 
-  assign retire_now = normal && !front_empty && front_ended && !scan_blocks_retire;
+  assign pool_blocks_retire = pool_closing &&
+      (front_entry.cls.msg.instrument[RFT_INST_W-1:0] == scan_instrument);
+  assign retire_now = normal && !front_empty && front_ended && !scan_blocks_retire &&
+      !pool_blocks_retire;
 
   // Journal full kill
   // The oldest entry's frame is still open here, because an ended good frame
@@ -724,11 +727,12 @@ module rft_book_journal
 
   // Retire and replay pool outputs
   // A converted entry retires as final, even while its instrument is still stale
+  logic pool_push_now;
+
   assign pool_push_now = retire_now && front_good && ((front_entry.kind == RFT_JOURNAL_BUFFERED) ||
       (front_entry.kind == RFT_JOURNAL_FAILED) || ((front_entry.kind == RFT_JOURNAL_APPLIED ||
       front_entry.kind == RFT_JOURNAL_HELD) && !front_converted &&
       stale[front_entry.cls.msg.instrument[INST_ADDR_W-1:0]]));
-  assign pool_push_now_instrument = front_entry.cls.msg.instrument[RFT_INST_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -58,8 +58,7 @@ module rft_recov
     output rft_cls_t                         replay,
     input  logic                             pool_push_valid,
     input  rft_cls_t                         pool_push,
-    input  logic                             pool_push_now,
-    input  logic            [RFT_INST_W-1:0] pool_push_now_instrument,
+    output logic                             pool_closing,
     output logic                             scan_valid,
     output logic            [RFT_INST_W-1:0] scan_instrument,
     output logic            [ RFT_SEQ_W-1:0] scan_seq,
@@ -272,6 +271,7 @@ module rft_recov
   logic                              walk_done;
   logic                              walk_lost;
   logic                              replay_end;
+  logic                              scan_finished;
   logic          [  INSTRUMENTS-1:0] replay_clear;
   logic          [  INSTRUMENTS-1:0] cancel_set;
   logic                              discard_valid;
@@ -285,10 +285,13 @@ module rft_recov
   assign replay_begin = queue_pop && !replay_skip;
   assign walk_abandon = replay_state == REPLAY_POOL && lost_for(replay_instrument);
   assign scan_lost = replay_state == REPLAY_JOURNAL && lost_for(replay_instrument);
-  assign replay_end = walk_lost || scan_done || scan_lost;
+  assign scan_finished = replay_state == REPLAY_JOURNAL && scan_done;
+  assign replay_end = walk_lost || scan_finished || scan_lost;
 
-  // The scan stops in the cycle that cancels it
-  assign scan_valid = replay_state == REPLAY_JOURNAL && !scan_lost;
+  // The scan stops one cycle after the expiry or stale request that cancels
+  // it, so that neither reaches the journal in its own cycle. A scan_done in
+  // that cycle finds the replay gone and is ignored.
+  assign scan_valid = replay_state == REPLAY_JOURNAL;
   assign scan_instrument = replay_instrument;
   assign scan_seq = replay_seq;
 
@@ -308,7 +311,7 @@ module rft_recov
           if (walk_lost) replay_state <= REPLAY_IDLE;
           else if (walk_done) replay_state <= REPLAY_JOURNAL;
         end
-        default: if (scan_done || scan_lost) replay_state <= REPLAY_IDLE;
+        default: if (scan_finished || scan_lost) replay_state <= REPLAY_IDLE;
       endcase
     end
   end
@@ -357,8 +360,7 @@ module rft_recov
       .walk_instrument(queue_head.instrument),
       .walk_seq(queue_head.seq),
       .walk_abandon(walk_abandon),
-      .push_now(pool_push_now),
-      .push_now_instrument(pool_push_now_instrument),
+      .walk_closing(pool_closing),
       .walk_done(walk_done),
       .walk_lost(walk_lost),
       .replay_valid(replay_valid),
@@ -412,7 +414,7 @@ module rft_recov
       if (expiry_valid && regs.inst_channel[i] == expiry_channel) set_mask[i] = 1'b1;
     end
     if (stale_req_valid) set_mask[stale_req.instrument[INST_INDEX_W-1:0]] = 1'b1;
-    if (scan_done) clear_mask[replay_instrument[INST_INDEX_W-1:0]] = 1'b1;
+    if (scan_finished) clear_mask[replay_instrument[INST_INDEX_W-1:0]] = 1'b1;
     if (unfail_valid && !sticky[unfail_instrument[INST_INDEX_W-1:0]]) begin
       clear_mask[unfail_instrument[INST_INDEX_W-1:0]] = 1'b1;
     end

@@ -22,9 +22,7 @@ module rft_recov_pool
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic [ RFT_SEQ_W-1:0] walk_seq,
     input  logic                  walk_abandon,
-    // An entry that the journal retires in this cycle reaches the pool in the next
-    input  logic                  push_now,
-    input  logic [RFT_INST_W-1:0] push_now_instrument,
+    output logic                  walk_closing,
     output logic                  walk_done,
     output logic                  walk_lost,
 
@@ -161,6 +159,7 @@ module rft_recov_pool
   logic                            walk_pop;
   logic                            walk_tail;
   logic                            walk_hit;
+  logic                            walk_ready;
   logic                            walk_finish;
   logic                            walk_drop;
   logic                            walk_probed;
@@ -178,9 +177,20 @@ module rft_recov_pool
   assign walk_drop = walk_active && (walk_abandon || walk_hit);
   assign walk_pop = walk_active && walk_have && !walk_drop &&
       (walk_skip || !replay_valid || replay_ready);
-  assign walk_finish = walk_active && !walk_drop && !walk_have && !probe_have &&
-      !listed[walk_inst] && !replay_valid && !(do_push && push_instrument == walk_inst) &&
-      !(push_now && inst_t'(push_now_instrument) == walk_inst);
+  assign walk_ready = walk_active && !walk_drop && !walk_have && !probe_have &&
+      !listed[walk_inst] && !replay_valid && !(do_push && push_instrument == walk_inst);
+
+  // The walk ends one cycle after it first finds the list empty. In that
+  // cycle walk_closing keeps the journal from retiring an entry of the
+  // instrument, and a retirement of the cycle before shows up as a push. We
+  // register it so that no journal retirement reaches this decision in its
+  // own cycle.
+  assign walk_finish = walk_ready && walk_closing;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) walk_closing <= 1'b0;
+    else walk_closing <= walk_ready && !walk_finish;
+  end
 
   // A walk first reads the list's tail. When even the newest entry is at or
   // below the snapshot's sequence, the whole list is dropped at once instead
