@@ -15,6 +15,8 @@ rtl/arb/rft_arb_queue.sv
 rtl/book/rft_book.sv
 rtl/book/rft_book_copy.sv
 rtl/book/rft_book_journal.sv
+rtl/book/rft_book_journal_scan.sv
+rtl/book/rft_book_journal_tags.sv
 rtl/book/rft_book_errors.sv
 rtl/book/rft_book_mirror.sv
 rtl/book/rft_book_ops.sv

@@ -116,7 +116,6 @@ module rft_book_journal
   localparam int unsigned PREFETCH_W = $clog2(PREFETCH + 1);
   localparam int unsigned BAD_DEPTH = 2;
   localparam int unsigned ENTRY_W = $bits(rft_journal_entry_t);
-  localparam int unsigned CONVERT_LAT = 3;
 
   typedef enum logic [2:0] {
     WALK_IDLE,
@@ -215,26 +214,17 @@ module rft_book_journal
   assign rollback_active = !normal;
   assign hold = (state == WALK_BACK) || (state == WALK_SETTLE);
 
-  // Replay scan state, used by the read port below
-  logic                     scan_running;
-  logic                     scan_issue;
-  logic       [  IDX_W-1:0] scan_index;
-  logic       [  IDX_W-1:0] scan_last;
-  logic       [COUNT_W-1:0] scan_ahead;
-  logic                     scan_inflight;
-  logic       [  IDX_W-1:0] scan_inflight_index;
-  logic                     scan_match;
+  // Replay scan, which reads ahead of the prefetch
+  logic                   scan_issue;
+  logic       [IDX_W-1:0] scan_index;
 
-  // Instrument chains of buffered entries
-  logic                     write_chained;
-  logic       [  IDX_W-1:0] write_prev;
-  logic       [  IDX_W-1:0] prev_read_data;
-
-  // Entry RAM, and the saved words of entries that a replay converted
-  logic       [  IDX_W-1:0] entry_read_addr;
-  rft_level_t               saved_read_data;
-  logic       [  DEPTH-1:0] converted;
-  logic       [  DEPTH-1:0] convert_failed;
+  // Entry RAM, the saved words of entries that a replay converted, and the
+  // chain link behind each buffered entry
+  logic                   write_chained;
+  logic       [IDX_W-1:0] write_prev;
+  logic       [IDX_W-1:0] prev_read_data;
+  logic       [IDX_W-1:0] entry_read_addr;
+  rft_level_t             saved_read_data;
 
   assign entry_read_addr = scan_issue ? scan_index : read_index;
 
@@ -321,18 +311,17 @@ module rft_book_journal
 
   // A converted entry counts as applied, and one whose conversion failed as failed
   logic front_converted;
+  logic front_failed;
 
-  assign front_converted = converted[front.index];
   always_comb begin
     front_entry = front.entry;
     if (front_converted) begin
       front_entry.kind  = RFT_JOURNAL_APPLIED;
       front_entry.saved = front.converted_saved;
-    end else if (convert_failed[front.index]) begin
+    end else if (front_failed) begin
       front_entry.kind = RFT_JOURNAL_FAILED;
     end
   end
-
 
   // Retirement of the oldest entry
   assign front_ended = (front_entry.cls.source == RFT_SRC_DRAIN) ||
@@ -538,139 +527,38 @@ module rft_book_journal
     end
   end
 
-  // Entries per line and tag
-  // A tag stays counted until the forward walk has passed its entries, so
-  // that a frame started during a rollback can never take the tag of an
-  // entry that the walk will still read. A redone entry keeps its count and
-  // its allocation during the walk adds none. The classifier loads a redo in
-  // the cycle after its handshake if it is journaled again, so a redo that
-  // is not there by then has become a drop or an ahead and is taken off.
-  logic [          1:0][TAGS-1:0][COUNT_W-1:0] tag_count;
-  logic                                        tag_in;
-  logic                                        tag_out;
-  logic                                        redo_sent;
-  logic                                        redo_lost;
-  logic                                        redo_sent_line;
-  logic [RFT_TAG_W-1:0]                        redo_sent_tag;
-
-  assign tag_in = alloc_valid && !(state inside {WALK_FORWARD, WALK_FINISH});
-  assign tag_out = retire_now || (state == WALK_FORWARD && pop && front_dropped);
-  assign redo_lost = redo_sent && !cls_pending;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      redo_sent <= 1'b0;
-      redo_sent_line <= 1'b0;
-      redo_sent_tag <= '0;
-    end else begin
-      redo_sent <= redo_valid && redo_ready;
-      redo_sent_line <= front_entry.cls.line;
-      redo_sent_tag <= front_entry.cls.tag;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_count <= '0;
-    end else begin
-      for (int unsigned line = 0; line < 2; line++) begin
-        for (int unsigned t = 0; t < TAGS; t++) begin
-          tag_count[line][t] <= tag_count[line][t] + COUNT_W'(tag_in &&
-              alloc_line == 1'(line) && tag_index(alloc_tag) == t[CFG.tag_width-1:0]) - COUNT_W
-              '(tag_out && front_entry.cls.line == 1'(line) && tag_index(front_entry.cls.tag) ==
-                t[CFG.tag_width-1:0]) - COUNT_W'(redo_lost && redo_sent_line == 1'(line) &&
-                                                 tag_index(redo_sent_tag) == t[CFG.tag_width-1:0]);
-        end
-      end
-    end
-  end
-
-  // Tag reuse
-  // A tag's old verdict is cleared when the frame before it ends, unless the
-  // journal still holds the tag. A new frame that takes a held tag keeps its
-  // line on hold until the old entries have left, and the oldest frame is
-  // killed if they wait for it. Its own verdict is kept aside until then.
-  logic [1:0]                start_valid;
-  logic [1:0][RFT_TAG_W-1:0] start_tag;
-  logic [1:0]                frame_end_valid;
-  logic [1:0][RFT_TAG_W-1:0] frame_end_tag;
-  logic [1:0]                frame_end_good;
-  logic [1:0]                reuse_wait;
-  logic [1:0][RFT_TAG_W-1:0] reuse_tag;
-  logic [1:0]                reuse_held;
-  logic [1:0]                reuse_release;
-  logic [1:0]                start_held;
-  logic [1:0]                next_held;
-  logic [1:0]                end_deferred;
-  logic [1:0]                pending_ended;
-  logic [1:0]                pending_good;
-
-  assign start_valid     = {b_start_valid, a_start_valid};
-  assign start_tag       = {b_start.tag, a_start.tag};
-  assign frame_end_valid = {b_end_valid, a_end_valid};
-  assign frame_end_tag   = {b_end.tag, a_end.tag};
-  assign frame_end_good  = {b_end.good, a_end.good};
-
-  always_comb begin
-    for (int unsigned line = 0; line < 2; line++) begin
-      reuse_held[line] = reuse_wait[line] && tag_count[line][tag_index(reuse_tag[line])] != '0;
-      reuse_release[line] = reuse_wait[line] && !reuse_held[line];
-      start_held[line] = start_valid[line] && tag_count[line][tag_index(start_tag[line])] != '0;
-      next_held[line] = tag_count[line][next_tag(frame_end_tag[line])] != '0;
-      end_deferred[line] = frame_end_valid[line] &&
-          ((start_held[line] && frame_end_tag[line] == start_tag[line]) ||
-           (reuse_held[line] && frame_end_tag[line] == reuse_tag[line]));
-    end
-  end
-
-  assign reuse_blocked = reuse_held != '0;
-  assign line_hold = reuse_wait;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reuse_wait    <= '0;
-      reuse_tag     <= '0;
-      pending_ended <= '0;
-      pending_good  <= '0;
-    end else begin
-      for (int unsigned line = 0; line < 2; line++) begin
-        if (start_held[line]) begin
-          reuse_wait[line]    <= 1'b1;
-          reuse_tag[line]     <= start_tag[line];
-          pending_ended[line] <= 1'b0;
-        end else if (reuse_release[line]) begin
-          reuse_wait[line] <= 1'b0;
-        end
-        if (end_deferred[line]) begin
-          pending_ended[line] <= 1'b1;
-          pending_good[line]  <= frame_end_good[line];
-        end
-      end
-    end
-  end
-
-  // Frame verdicts per line
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ended <= '0;
-      good  <= '0;
-    end else begin
-      for (int unsigned line = 0; line < 2; line++) begin
-        if (frame_end_valid[line] && !next_held[line]) begin
-          ended[line][next_tag(frame_end_tag[line])] <= 1'b0;
-        end
-        if (start_valid[line] && !start_held[line]) ended[line][tag_index(start_tag[line])] <= 1'b0;
-        if (reuse_release[line]) begin
-          ended[line][tag_index(reuse_tag[line])] <= pending_ended[line];
-          good[line][tag_index(reuse_tag[line])]  <= pending_good[line];
-        end
-        if (frame_end_valid[line] && !end_deferred[line]) begin
-          ended[line][tag_index(frame_end_tag[line])] <= 1'b1;
-          good[line][tag_index(frame_end_tag[line])]  <= frame_end_good[line];
-        end
-      end
-    end
-  end
+  // Tag counts, reuse and frame verdicts
+  // A tag stays counted until the forward walk has passed its entries, and a
+  // redone entry keeps its count, so allocations during the forward walk add
+  // none.
+  rft_book_journal_tags #(
+      .CFG(CFG)
+  ) u_tags (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc_valid(alloc_valid),
+      .alloc_uncounted(state inside {WALK_FORWARD, WALK_FINISH}),
+      .alloc_line(alloc_line),
+      .alloc_tag(alloc_tag),
+      .tag_out(retire_now || (state == WALK_FORWARD && pop && front_dropped)),
+      .out_line(front_entry.cls.line),
+      .out_tag(front_entry.cls.tag),
+      .redo_valid(redo_valid),
+      .redo_ready(redo_ready),
+      .cls_pending(cls_pending),
+      .a_start_valid(a_start_valid),
+      .a_start(a_start),
+      .b_start_valid(b_start_valid),
+      .b_start(b_start),
+      .a_end_valid(a_end_valid),
+      .a_end(a_end),
+      .b_end_valid(b_end_valid),
+      .b_end(b_end),
+      .ended(ended),
+      .good(good),
+      .line_hold(line_hold),
+      .reuse_blocked(reuse_blocked)
+  );
 
   // First apply-class entry of each line's youngest frame
   logic [1:0] end_good;
@@ -832,203 +720,52 @@ module rft_book_journal
     for (int unsigned i = 0; i < INSTRUMENTS; i++) journal_applied[i] = applied_count[i] != '0;
   end
 
-  // Instrument chains
-  // Each buffered entry is linked behind the newest buffered entry of its
-  // instrument as it is written. Retirement takes entries off the head and
-  // the back walk of a rollback takes them off the tail, so a chain always
-  // runs in journal order. A converted entry stays in its chain until it
-  // leaves the journal, and the scan passes over it.
-  logic [      IDX_W-1:0] chain_next     [      DEPTH];
-  logic [      IDX_W-1:0] chain_head     [INSTRUMENTS];
-  logic [      IDX_W-1:0] chain_tail     [INSTRUMENTS];
-  logic [INSTRUMENTS-1:0] chain_valid;
-  logic [INST_ADDR_W-1:0] write_inst;
-  logic [INST_ADDR_W-1:0] front_inst;
-  logic                   front_chained;
-  logic                   front_last;
-  logic                   retire_chained;
-  logic                   unwind_chained;
-  logic                   write_link;
+  // Chains and the replay scan
+  logic scan_moved;
 
-  assign write_inst = write_entry.cls.msg.instrument[INST_ADDR_W-1:0];
-  assign write_chained = write_entry.kind == RFT_JOURNAL_BUFFERED;
-  assign write_prev = chain_tail[write_inst];
-  assign front_inst = front.entry.cls.msg.instrument[INST_ADDR_W-1:0];
-  assign front_chained = front.entry.kind == RFT_JOURNAL_BUFFERED;
-  assign front_last = front.index == chain_tail[front_inst];
-  assign retire_chained = retire_now && front_chained;
-  assign unwind_chained = (state == WALK_BACK) && pop && front_chained;
-
-  // A retirement that empties the chain in the cycle of an append starts it again
-  assign write_link = chain_valid[write_inst] &&
-      !(retire_chained && front_last && (front_inst == write_inst));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chain_valid <= '0;
-    end else begin
-      for (int unsigned i = 0; i < INSTRUMENTS; i++) begin
-        if (retire_chained && front_last && front_inst == INST_ADDR_W'(i)) chain_valid[i] <= 1'b0;
-        if (unwind_chained && front_inst == INST_ADDR_W'(i) && front.index == chain_head[i]) begin
-          chain_valid[i] <= 1'b0;
-        end
-        if (write_valid && write_chained && write_inst == INST_ADDR_W'(i)) chain_valid[i] <= 1'b1;
-      end
-    end
-  end
-
-  // Links are only read behind a valid chain, so they need no reset
-  always_ff @(posedge clk) begin
-    for (int unsigned i = 0; i < INSTRUMENTS; i++) begin
-      if (retire_chained && !front_last && front_inst == INST_ADDR_W'(i)) begin
-        chain_head[i] <= chain_next[front.index];
-      end
-      if (unwind_chained && front_inst == INST_ADDR_W'(i)) chain_tail[i] <= front.prev;
-      if (write_valid && write_chained && write_inst == INST_ADDR_W'(i)) begin
-        chain_tail[i] <= write_index;
-        if (!write_link) chain_head[i] <= write_index;
-      end
-    end
-    for (int unsigned e = 0; e < DEPTH; e++) begin
-      if (write_valid && write_chained && write_link && write_prev == IDX_W'(e)) begin
-        chain_next[e] <= write_index;
-      end
-    end
-  end
-
-  // Replay scan
-  // The scan follows the instrument's chain from its head and holds every
-  // buffered entry above the snapshot's S for the book, which converts it in
-  // place. The entries that the scan has read and that are still in the
-  // journal are counted in scan_ahead, the newest of them being scan_last,
-  // so the next entry is the chain head while the count is zero and the link
-  // behind scan_last otherwise. The head never retires an entry of the chain
-  // that the scan has not finished with or whose conversion is still in the
-  // pipeline, so none of them can leave for the pool.
-  logic     [ RFT_INST_W-1:0]            scan_inst;
-  logic     [INST_ADDR_W-1:0]            scan_inst_index;
-  logic     [  RFT_SEQ_W-1:0]            scan_floor;
-  logic                                  scan_more;
-  logic                                  scan_hold;
-  logic     [      IDX_W-1:0]            scan_hold_index;
-  rft_msg_t                              scan_hold_msg;
-  logic     [    COUNT_W-1:0]            scan_finished;
-  logic                                  scan_retired;
-  logic                                  front_unscanned;
-  logic     [CONVERT_LAT-1:0]            convert_pending;
-  logic     [CONVERT_LAT-1:0][IDX_W-1:0] convert_pending_index;
-  logic                                  convert_taken;
-  logic                                  front_converting;
-  logic                                  scan_moved;
-
-  assign scan_inst_index = scan_inst[INST_ADDR_W-1:0];
-  assign scan_index = (scan_ahead != '0) ? chain_next[scan_last] : chain_head[scan_inst_index];
-  assign scan_more = (scan_ahead != '0) ? (scan_last != chain_tail[scan_inst_index]) :
-      chain_valid[scan_inst_index];
-
-  // A new scan waits for the conversions of a cancelled one to leave the
-  // pipeline, so that none of their outcomes can stop it
-  assign scan_start = scan_valid && !scan_running && !scan_done && (convert_pending == '0);
-  assign scan_match = scan_inflight && (read_entry.cls.msg.instrument[RFT_INST_W-1:0] == scan_inst) &&
-      (read_entry.kind == RFT_JOURNAL_BUFFERED) && !converted[scan_inflight_index] &&
-      !convert_failed[scan_inflight_index] && rft_seq_lt(
-      scan_floor, read_entry.cls.msg.seq, CFG.seq_width
-  );
-  assign scan_finished = scan_ahead - COUNT_W'(scan_hold) - COUNT_W'(scan_inflight);
-  assign scan_issue = scan_running && scan_valid && normal && !scan_stopped && !scan_hold &&
-      !(scan_inflight && scan_match) && scan_more;
-  assign scan_finish = scan_running && scan_valid && normal && !scan_stopped && !scan_hold &&
-      !scan_inflight && !scan_more && (convert_pending == '0) && !scan_pipe_busy;
-
-  assign convert_valid = scan_running && scan_valid && scan_hold && normal && !scan_stopped;
-  assign convert = scan_hold_msg;
-  assign convert_index = scan_hold_index;
-  assign convert_taken = convert_valid && convert_ready;
-
-  always_comb begin
-    front_converting = 1'b0;
-    for (int unsigned k = 0; k < CONVERT_LAT; k++) begin
-      if (convert_pending[k] && convert_pending_index[k] == front.index) front_converting = 1'b1;
-    end
-  end
-
-  assign front_unscanned = front_chained && (front_inst == scan_inst_index) &&
-      (scan_finished == '0);
-  assign scan_blocks_retire = (scan_valid && !scan_running) ||
-      (scan_running && (front_unscanned || front_converting));
-  assign scan_retired = retire_chained && (front_inst == scan_inst_index);
   assign scan_moved = rollback_start && start_walk;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_running <= 1'b0;
-      scan_done <= 1'b0;
-      scan_inst <= '0;
-      scan_floor <= '0;
-      scan_last <= '0;
-      scan_ahead <= '0;
-      scan_inflight <= 1'b0;
-      scan_inflight_index <= '0;
-      scan_hold <= 1'b0;
-      scan_hold_index <= '0;
-      convert_pending <= '0;
-      convert_pending_index <= '0;
-    end else begin
-      scan_done <= scan_finish;
-      convert_pending <= {convert_pending[CONVERT_LAT-2:0], convert_taken};
-      convert_pending_index <= {convert_pending_index[CONVERT_LAT-2:0], scan_hold_index};
-      scan_inflight <= scan_issue;
-      scan_inflight_index <= scan_index;
-      if (scan_start) begin
-        scan_running <= 1'b1;
-        scan_inst <= scan_instrument;
-        scan_floor <= scan_seq;
-        scan_ahead <= '0;
-        scan_hold <= 1'b0;
-      end else if (!scan_valid || scan_finish) begin
-        scan_running <= 1'b0;
-        scan_hold <= 1'b0;
-      end else if (scan_moved) begin
-        // The back walk cuts the chain at the walk's first entry and the
-        // forward walk links the redone entries again. The scan keeps its
-        // place only if every entry it has finished with lies before the walk,
-        // and otherwise starts over from the chain head.
-        scan_hold <= 1'b0;
-        scan_inflight <= 1'b0;
-        if (scan_hold || scan_inflight || (distance(head_index, scan_last) >= first_offset)) begin
-          scan_ahead <= '0;
-        end
-      end else begin
-        if (scan_issue) scan_last <= scan_index;
-        scan_ahead <= scan_ahead + COUNT_W'(scan_issue) - COUNT_W'(scan_retired);
-        if (scan_inflight && scan_match) begin
-          scan_hold <= 1'b1;
-          scan_hold_index <= scan_inflight_index;
-        end else if (convert_taken) begin
-          scan_hold <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (scan_inflight && scan_match) scan_hold_msg <= read_entry.cls.msg;
-  end
-
-  // Conversion marks, cleared when the entry is written again
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      converted <= '0;
-      convert_failed <= '0;
-    end else begin
-      if (write_valid) begin
-        converted[write_index] <= 1'b0;
-        convert_failed[write_index] <= 1'b0;
-      end
-      if (converted_valid && converted_applied) converted[converted_index] <= 1'b1;
-      if (converted_valid && !converted_applied) convert_failed[converted_index] <= 1'b1;
-    end
-  end
+  rft_book_journal_scan #(
+      .CFG(CFG)
+  ) u_scan (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write_valid(write_valid),
+      .write_index(write_index),
+      .write_entry(write_entry),
+      .write_chained(write_chained),
+      .write_prev(write_prev),
+      .normal(normal),
+      .retire_now(retire_now),
+      .unwind((state == WALK_BACK) && pop),
+      .front_index(front.index),
+      .front_prev(front.prev),
+      .front_stored(front.entry),
+      .front_converted(front_converted),
+      .front_failed(front_failed),
+      .scan_blocks_retire(scan_blocks_retire),
+      .scan_moved(scan_moved),
+      .head_index(head_index),
+      .first_offset(first_offset),
+      .scan_issue(scan_issue),
+      .scan_index(scan_index),
+      .read_entry(read_entry),
+      .scan_valid(scan_valid),
+      .scan_instrument(scan_instrument),
+      .scan_seq(scan_seq),
+      .scan_pipe_busy(scan_pipe_busy),
+      .scan_stopped(scan_stopped),
+      .scan_start(scan_start),
+      .scan_finish(scan_finish),
+      .scan_done(scan_done),
+      .convert_valid(convert_valid),
+      .convert_ready(convert_ready),
+      .convert(convert),
+      .convert_index(convert_index),
+      .converted_valid(converted_valid),
+      .converted_index(converted_index),
+      .converted_applied(converted_applied)
+  );
 
 `ifndef SYNTHESIS
   property no_alloc_when_full;
@@ -1070,26 +807,6 @@ module rft_book_journal
   assert property (bad_frame_walked);
   assert property (no_classifier_during_undo);
   assert property (redo_stable);
-
-  // Chains leave in journal order from both ends
-  property chain_retire_at_head;
-    @(posedge clk) disable iff (!rst_n)
-        retire_chained |-> chain_valid[front_inst] && chain_head[front_inst] == front.index;
-  endproperty
-  property chain_unwind_at_tail;
-    @(posedge clk) disable iff (!rst_n) unwind_chained |-> chain_valid[front_inst] && front_last;
-  endproperty
-  property no_append_during_unwind;
-    @(posedge clk) disable iff (!rst_n) state == WALK_BACK |-> !write_valid;
-  endproperty
-  property scan_reads_own_chain;
-    @(posedge clk) disable iff (!rst_n)
-        scan_inflight |-> read_entry.cls.msg.instrument[RFT_INST_W-1:0] == scan_inst;
-  endproperty
-  assert property (chain_retire_at_head);
-  assert property (chain_unwind_at_tail);
-  assert property (no_append_during_unwind);
-  assert property (scan_reads_own_chain);
 
   // A kill follows a message without room or a held tag one cycle earlier
   logic kill_reason;

@@ -16,6 +16,8 @@ RTL := $(RTL_ROOT)/rft_pkg.sv \
        $(RTL_ROOT)/book/rft_book_row_dec.sv \
        $(RTL_ROOT)/book/rft_book_copy.sv \
        $(RTL_ROOT)/book/rft_book_journal.sv \
+       $(RTL_ROOT)/book/rft_book_journal_scan.sv \
+       $(RTL_ROOT)/book/rft_book_journal_tags.sv \
        $(RTL_ROOT)/book/rft_book_mirror.sv \
        $(RTL_ROOT)/book/rft_book_errors.sv \
        $(RTL_ROOT)/book/rft_book_tob.sv \
