@@ -3,9 +3,9 @@
 // operation overwrote or shifted out. The oldest entry retires once its frame
 // has ended good. A bad frame end starts the rollback walk: back from the
 // newest entry to the frame's oldest, undoing applied entries, then forward
-// over the same range, resubmitting the entries of other frames on redo. The
-// last step of a replay scans the journal from its oldest entry and hands the
-// instrument's buffered entries to the book, which converts them in place.
+// over the same range, resubmitting the entries of other frames on redo.
+// Buffered entries are also linked in a chain per instrument, which the last
+// step of a replay follows to hand them to the book for conversion in place.
 module rft_book_journal
   import rft_pkg::*;
   import rft_book_pkg::*;
@@ -104,8 +104,7 @@ module rft_book_journal
     input  rft_level_t                  converted_saved,
     output logic                        undo_converted_valid,
     output logic       [RFT_INST_W-1:0] undo_converted_instrument,
-    output logic                        pool_push_now,
-    output logic       [RFT_INST_W-1:0] pool_push_now_instrument
+    input  logic                        pool_closing
 );
 
   localparam int unsigned DEPTH = CFG.journal_depth;
@@ -117,7 +116,6 @@ module rft_book_journal
   localparam int unsigned PREFETCH_W = $clog2(PREFETCH + 1);
   localparam int unsigned BAD_DEPTH = 2;
   localparam int unsigned ENTRY_W = $bits(rft_journal_entry_t);
-  localparam int unsigned CONVERT_LAT = 3;
 
   typedef enum logic [2:0] {
     WALK_IDLE,
@@ -132,6 +130,7 @@ module rft_book_journal
   typedef struct packed {
     logic [IDX_W-1:0]   index;
     logic               dead;
+    logic [IDX_W-1:0]   prev;
     rft_level_t         converted_saved;
     rft_journal_entry_t entry;
   } prefetch_t;
@@ -215,20 +214,17 @@ module rft_book_journal
   assign rollback_active = !normal;
   assign hold = (state == WALK_BACK) || (state == WALK_SETTLE);
 
-  // Replay scan state, used by the read port below
-  logic                     scan_running;
-  logic                     scan_issue;
-  logic       [  IDX_W-1:0] scan_index;
-  logic       [COUNT_W-1:0] scan_ahead;
-  logic                     scan_inflight;
-  logic       [  IDX_W-1:0] scan_inflight_index;
-  logic                     scan_match;
+  // Replay scan, which reads ahead of the prefetch
+  logic                   scan_issue;
+  logic       [IDX_W-1:0] scan_index;
 
-  // Entry RAM, and the saved words of entries that a replay converted
-  logic       [  IDX_W-1:0] entry_read_addr;
-  rft_level_t               saved_read_data;
-  logic       [  DEPTH-1:0] converted;
-  logic       [  DEPTH-1:0] convert_failed;
+  // Entry RAM, the saved words of entries that a replay converted, and the
+  // chain link behind each buffered entry
+  logic                   write_chained;
+  logic       [IDX_W-1:0] write_prev;
+  logic       [IDX_W-1:0] prev_read_data;
+  logic       [IDX_W-1:0] entry_read_addr;
+  rft_level_t             saved_read_data;
 
   assign entry_read_addr = scan_issue ? scan_index : read_index;
 
@@ -256,6 +252,19 @@ module rft_book_journal
       .read_enable(issue),
       .read_addr(read_index),
       .read_data(saved_read_data)
+  );
+
+  rft_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(IDX_W)
+  ) u_chain_prev (
+      .clk(clk),
+      .write_enable(write_valid && write_chained),
+      .write_addr(write_index),
+      .write_data(write_prev),
+      .read_enable(issue),
+      .read_addr(read_index),
+      .read_data(prev_read_data)
   );
 
   // Reads run ahead of their use through a small FIFO, from the head in
@@ -292,7 +301,7 @@ module rft_book_journal
       .rst_n(rst_n),
       .flush(prefetch_flush),
       .push(inflight),
-      .push_data({inflight_index, read_dead, saved_read_data, read_data}),
+      .push_data({inflight_index, read_dead, prev_read_data, saved_read_data, read_data}),
       .full(prefetch_full),
       .pop(pop),
       .pop_data(front),
@@ -302,18 +311,17 @@ module rft_book_journal
 
   // A converted entry counts as applied, and one whose conversion failed as failed
   logic front_converted;
+  logic front_failed;
 
-  assign front_converted = converted[front.index];
   always_comb begin
     front_entry = front.entry;
     if (front_converted) begin
       front_entry.kind  = RFT_JOURNAL_APPLIED;
       front_entry.saved = front.converted_saved;
-    end else if (convert_failed[front.index]) begin
+    end else if (front_failed) begin
       front_entry.kind = RFT_JOURNAL_FAILED;
     end
   end
-
 
   // Retirement of the oldest entry
   assign front_ended = (front_entry.cls.source == RFT_SRC_DRAIN) ||
@@ -325,8 +333,12 @@ module rft_book_journal
       front_entry.cls.tag
   )];
   logic scan_blocks_retire;
+  logic pool_blocks_retire;
 
-  assign retire_now = normal && !front_empty && front_ended && !scan_blocks_retire;
+  assign pool_blocks_retire = pool_closing &&
+      (front_entry.cls.msg.instrument[RFT_INST_W-1:0] == scan_instrument);
+  assign retire_now = normal && !front_empty && front_ended && !scan_blocks_retire &&
+      !pool_blocks_retire;
 
   // Journal full kill
   // The oldest entry's frame is still open here, because an ended good frame
@@ -515,139 +527,38 @@ module rft_book_journal
     end
   end
 
-  // Entries per line and tag
-  // A tag stays counted until the forward walk has passed its entries, so
-  // that a frame started during a rollback can never take the tag of an
-  // entry that the walk will still read. A redone entry keeps its count and
-  // its allocation during the walk adds none. The classifier loads a redo in
-  // the cycle after its handshake if it is journaled again, so a redo that
-  // is not there by then has become a drop or an ahead and is taken off.
-  logic [          1:0][TAGS-1:0][COUNT_W-1:0] tag_count;
-  logic                                        tag_in;
-  logic                                        tag_out;
-  logic                                        redo_sent;
-  logic                                        redo_lost;
-  logic                                        redo_sent_line;
-  logic [RFT_TAG_W-1:0]                        redo_sent_tag;
-
-  assign tag_in = alloc_valid && !(state inside {WALK_FORWARD, WALK_FINISH});
-  assign tag_out = retire_now || (state == WALK_FORWARD && pop && front_dropped);
-  assign redo_lost = redo_sent && !cls_pending;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      redo_sent <= 1'b0;
-      redo_sent_line <= 1'b0;
-      redo_sent_tag <= '0;
-    end else begin
-      redo_sent <= redo_valid && redo_ready;
-      redo_sent_line <= front_entry.cls.line;
-      redo_sent_tag <= front_entry.cls.tag;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_count <= '0;
-    end else begin
-      for (int unsigned line = 0; line < 2; line++) begin
-        for (int unsigned t = 0; t < TAGS; t++) begin
-          tag_count[line][t] <= tag_count[line][t] + COUNT_W'(tag_in &&
-              alloc_line == 1'(line) && tag_index(alloc_tag) == t[CFG.tag_width-1:0]) - COUNT_W
-              '(tag_out && front_entry.cls.line == 1'(line) && tag_index(front_entry.cls.tag) ==
-                t[CFG.tag_width-1:0]) - COUNT_W'(redo_lost && redo_sent_line == 1'(line) &&
-                                                 tag_index(redo_sent_tag) == t[CFG.tag_width-1:0]);
-        end
-      end
-    end
-  end
-
-  // Tag reuse
-  // A tag's old verdict is cleared when the frame before it ends, unless the
-  // journal still holds the tag. A new frame that takes a held tag keeps its
-  // line on hold until the old entries have left, and the oldest frame is
-  // killed if they wait for it. Its own verdict is kept aside until then.
-  logic [1:0]                start_valid;
-  logic [1:0][RFT_TAG_W-1:0] start_tag;
-  logic [1:0]                frame_end_valid;
-  logic [1:0][RFT_TAG_W-1:0] frame_end_tag;
-  logic [1:0]                frame_end_good;
-  logic [1:0]                reuse_wait;
-  logic [1:0][RFT_TAG_W-1:0] reuse_tag;
-  logic [1:0]                reuse_held;
-  logic [1:0]                reuse_release;
-  logic [1:0]                start_held;
-  logic [1:0]                next_held;
-  logic [1:0]                end_deferred;
-  logic [1:0]                pending_ended;
-  logic [1:0]                pending_good;
-
-  assign start_valid     = {b_start_valid, a_start_valid};
-  assign start_tag       = {b_start.tag, a_start.tag};
-  assign frame_end_valid = {b_end_valid, a_end_valid};
-  assign frame_end_tag   = {b_end.tag, a_end.tag};
-  assign frame_end_good  = {b_end.good, a_end.good};
-
-  always_comb begin
-    for (int unsigned line = 0; line < 2; line++) begin
-      reuse_held[line] = reuse_wait[line] && tag_count[line][tag_index(reuse_tag[line])] != '0;
-      reuse_release[line] = reuse_wait[line] && !reuse_held[line];
-      start_held[line] = start_valid[line] && tag_count[line][tag_index(start_tag[line])] != '0;
-      next_held[line] = tag_count[line][next_tag(frame_end_tag[line])] != '0;
-      end_deferred[line] = frame_end_valid[line] &&
-          ((start_held[line] && frame_end_tag[line] == start_tag[line]) ||
-           (reuse_held[line] && frame_end_tag[line] == reuse_tag[line]));
-    end
-  end
-
-  assign reuse_blocked = reuse_held != '0;
-  assign line_hold = reuse_wait;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reuse_wait    <= '0;
-      reuse_tag     <= '0;
-      pending_ended <= '0;
-      pending_good  <= '0;
-    end else begin
-      for (int unsigned line = 0; line < 2; line++) begin
-        if (start_held[line]) begin
-          reuse_wait[line]    <= 1'b1;
-          reuse_tag[line]     <= start_tag[line];
-          pending_ended[line] <= 1'b0;
-        end else if (reuse_release[line]) begin
-          reuse_wait[line] <= 1'b0;
-        end
-        if (end_deferred[line]) begin
-          pending_ended[line] <= 1'b1;
-          pending_good[line]  <= frame_end_good[line];
-        end
-      end
-    end
-  end
-
-  // Frame verdicts per line
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ended <= '0;
-      good  <= '0;
-    end else begin
-      for (int unsigned line = 0; line < 2; line++) begin
-        if (frame_end_valid[line] && !next_held[line]) begin
-          ended[line][next_tag(frame_end_tag[line])] <= 1'b0;
-        end
-        if (start_valid[line] && !start_held[line]) ended[line][tag_index(start_tag[line])] <= 1'b0;
-        if (reuse_release[line]) begin
-          ended[line][tag_index(reuse_tag[line])] <= pending_ended[line];
-          good[line][tag_index(reuse_tag[line])]  <= pending_good[line];
-        end
-        if (frame_end_valid[line] && !end_deferred[line]) begin
-          ended[line][tag_index(frame_end_tag[line])] <= 1'b1;
-          good[line][tag_index(frame_end_tag[line])]  <= frame_end_good[line];
-        end
-      end
-    end
-  end
+  // Tag counts, reuse and frame verdicts
+  // A tag stays counted until the forward walk has passed its entries, and a
+  // redone entry keeps its count, so allocations during the forward walk add
+  // none.
+  rft_book_journal_tags #(
+      .CFG(CFG)
+  ) u_tags (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc_valid(alloc_valid),
+      .alloc_uncounted(state inside {WALK_FORWARD, WALK_FINISH}),
+      .alloc_line(alloc_line),
+      .alloc_tag(alloc_tag),
+      .tag_out(retire_now || (state == WALK_FORWARD && pop && front_dropped)),
+      .out_line(front_entry.cls.line),
+      .out_tag(front_entry.cls.tag),
+      .redo_valid(redo_valid),
+      .redo_ready(redo_ready),
+      .cls_pending(cls_pending),
+      .a_start_valid(a_start_valid),
+      .a_start(a_start),
+      .b_start_valid(b_start_valid),
+      .b_start(b_start),
+      .a_end_valid(a_end_valid),
+      .a_end(a_end),
+      .b_end_valid(b_end_valid),
+      .b_end(b_end),
+      .ended(ended),
+      .good(good),
+      .line_hold(line_hold),
+      .reuse_blocked(reuse_blocked)
+  );
 
   // First apply-class entry of each line's youngest frame
   logic [1:0] end_good;
@@ -704,11 +615,12 @@ module rft_book_journal
 
   // Retire and replay pool outputs
   // A converted entry retires as final, even while its instrument is still stale
+  logic pool_push_now;
+
   assign pool_push_now = retire_now && front_good && ((front_entry.kind == RFT_JOURNAL_BUFFERED) ||
       (front_entry.kind == RFT_JOURNAL_FAILED) || ((front_entry.kind == RFT_JOURNAL_APPLIED ||
       front_entry.kind == RFT_JOURNAL_HELD) && !front_converted &&
       stale[front_entry.cls.msg.instrument[INST_ADDR_W-1:0]]));
-  assign pool_push_now_instrument = front_entry.cls.msg.instrument[RFT_INST_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -808,136 +720,52 @@ module rft_book_journal
     for (int unsigned i = 0; i < INSTRUMENTS; i++) journal_applied[i] = applied_count[i] != '0;
   end
 
-  // Replay scan
-  // The scan starts at the oldest entry and reads one entry per cycle up to
-  // the newest written one. Every buffered entry of the instrument above the
-  // snapshot's S is held for the book, which converts it in place. The head
-  // never retires an entry that the scan has not passed or whose conversion
-  // is still in the pipeline, so none of them can leave for the pool.
-  logic     [ RFT_INST_W-1:0]            scan_inst;
-  logic     [  RFT_SEQ_W-1:0]            scan_floor;
-  logic                                  scan_hold;
-  logic     [      IDX_W-1:0]            scan_hold_index;
-  rft_msg_t                              scan_hold_msg;
-  logic     [    COUNT_W-1:0]            scan_unexamined;
-  logic     [      IDX_W-1:0]            scan_oldest;
-  logic     [CONVERT_LAT-1:0]            convert_pending;
-  logic     [CONVERT_LAT-1:0][IDX_W-1:0] convert_pending_index;
-  logic                                  convert_taken;
-  logic                                  front_converting;
-  logic                                  scan_moved;
-
-  // A new scan waits for the conversions of a cancelled one to leave the
-  // pipeline, so that none of their outcomes can stop it
-  assign scan_start = scan_valid && !scan_running && !scan_done && (convert_pending == '0);
-  assign scan_match = scan_inflight && (read_entry.cls.msg.instrument[RFT_INST_W-1:0] == scan_inst) &&
-      (read_entry.kind == RFT_JOURNAL_BUFFERED) && !converted[scan_inflight_index] &&
-      !convert_failed[scan_inflight_index] && rft_seq_lt(
-      scan_floor, read_entry.cls.msg.seq, CFG.seq_width
-  );
-  assign scan_unexamined = scan_ahead - COUNT_W'(scan_hold) - COUNT_W'(scan_inflight);
-  assign scan_issue = scan_running && scan_valid && normal && !scan_stopped && !scan_hold &&
-      !(scan_inflight && scan_match) && (scan_ahead != written);
-  assign scan_finish = scan_running && scan_valid && normal && !scan_stopped && !scan_hold &&
-      !scan_inflight && (scan_ahead == written) && (convert_pending == '0) && !scan_pipe_busy;
-
-  assign convert_valid = scan_running && scan_valid && scan_hold && normal && !scan_stopped;
-  assign convert = scan_hold_msg;
-  assign convert_index = scan_hold_index;
-  assign convert_taken = convert_valid && convert_ready;
-
-  always_comb begin
-    front_converting = 1'b0;
-    for (int unsigned k = 0; k < CONVERT_LAT; k++) begin
-      if (convert_pending[k] && convert_pending_index[k] == front.index) front_converting = 1'b1;
-    end
-  end
-
-  assign scan_blocks_retire = (scan_valid && !scan_running) ||
-      (scan_running && (scan_unexamined == '0 || front_converting));
-
-  // The oldest entry that the scan has not finished with
-  always_comb begin
-    if (scan_hold) scan_oldest = scan_hold_index;
-    else if (scan_inflight) scan_oldest = scan_inflight_index;
-    else scan_oldest = scan_index;
-  end
+  // Chains and the replay scan
+  logic scan_moved;
 
   assign scan_moved = rollback_start && start_walk;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_running <= 1'b0;
-      scan_done <= 1'b0;
-      scan_inst <= '0;
-      scan_floor <= '0;
-      scan_index <= '0;
-      scan_ahead <= '0;
-      scan_inflight <= 1'b0;
-      scan_inflight_index <= '0;
-      scan_hold <= 1'b0;
-      scan_hold_index <= '0;
-      convert_pending <= '0;
-      convert_pending_index <= '0;
-    end else begin
-      scan_done <= scan_finish;
-      convert_pending <= {convert_pending[CONVERT_LAT-2:0], convert_taken};
-      convert_pending_index <= {convert_pending_index[CONVERT_LAT-2:0], scan_hold_index};
-      scan_inflight <= scan_issue;
-      scan_inflight_index <= scan_index;
-      if (scan_start) begin
-        scan_running <= 1'b1;
-        scan_inst <= scan_instrument;
-        scan_floor <= scan_seq;
-        scan_index <= head_index;
-        scan_ahead <= '0;
-        scan_hold <= 1'b0;
-      end else if (!scan_valid || scan_finish) begin
-        scan_running <= 1'b0;
-        scan_hold <= 1'b0;
-      end else if (scan_moved) begin
-        // The walk rewrites the journal from its first entry on, so the scan
-        // goes back there if it had passed it, and reads every entry again
-        scan_hold <= 1'b0;
-        scan_inflight <= 1'b0;
-        if (first_offset < scan_unexamined) begin
-          scan_index <= start_first;
-          scan_ahead <= first_offset;
-        end else begin
-          scan_index <= scan_oldest;
-          scan_ahead <= scan_unexamined;
-        end
-      end else begin
-        if (scan_issue) scan_index <= advance(scan_index);
-        scan_ahead <= scan_ahead + COUNT_W'(scan_issue) - COUNT_W'(retire_now);
-        if (scan_inflight && scan_match) begin
-          scan_hold <= 1'b1;
-          scan_hold_index <= scan_inflight_index;
-        end else if (convert_taken) begin
-          scan_hold <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (scan_inflight && scan_match) scan_hold_msg <= read_entry.cls.msg;
-  end
-
-  // Conversion marks, cleared when the entry is written again
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      converted <= '0;
-      convert_failed <= '0;
-    end else begin
-      if (write_valid) begin
-        converted[write_index] <= 1'b0;
-        convert_failed[write_index] <= 1'b0;
-      end
-      if (converted_valid && converted_applied) converted[converted_index] <= 1'b1;
-      if (converted_valid && !converted_applied) convert_failed[converted_index] <= 1'b1;
-    end
-  end
+  rft_book_journal_scan #(
+      .CFG(CFG)
+  ) u_scan (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write_valid(write_valid),
+      .write_index(write_index),
+      .write_entry(write_entry),
+      .write_chained(write_chained),
+      .write_prev(write_prev),
+      .normal(normal),
+      .retire_now(retire_now),
+      .unwind((state == WALK_BACK) && pop),
+      .front_index(front.index),
+      .front_prev(front.prev),
+      .front_stored(front.entry),
+      .front_converted(front_converted),
+      .front_failed(front_failed),
+      .scan_blocks_retire(scan_blocks_retire),
+      .scan_moved(scan_moved),
+      .head_index(head_index),
+      .first_offset(first_offset),
+      .scan_issue(scan_issue),
+      .scan_index(scan_index),
+      .read_entry(read_entry),
+      .scan_valid(scan_valid),
+      .scan_instrument(scan_instrument),
+      .scan_seq(scan_seq),
+      .scan_pipe_busy(scan_pipe_busy),
+      .scan_stopped(scan_stopped),
+      .scan_start(scan_start),
+      .scan_finish(scan_finish),
+      .scan_done(scan_done),
+      .convert_valid(convert_valid),
+      .convert_ready(convert_ready),
+      .convert(convert),
+      .convert_index(convert_index),
+      .converted_valid(converted_valid),
+      .converted_index(converted_index),
+      .converted_applied(converted_applied)
+  );
 
 `ifndef SYNTHESIS
   property no_alloc_when_full;
