@@ -12,6 +12,8 @@ rtl/rx/rft_rx_message.sv
 rtl/arb/rft_arb.sv
 rtl/arb/rft_arb_channels.sv
 rtl/arb/rft_arb_queue.sv
+rtl/book/rft_book_kept.sv
+rtl/book/rft_book_update.sv
 rtl/book/rft_book.sv
 rtl/book/rft_book_copy.sv
 rtl/book/rft_book_journal.sv

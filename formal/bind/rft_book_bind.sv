@@ -1,5 +1,5 @@
-// Proof properties of the book operations and SECDED, bound into rft_book for simulation
-bind rft_book rft_book_ops_check #(
+// Proof properties of the book operations and SECDED, bound into the book pipeline for simulation
+bind rft_book_update rft_book_ops_check #(
     .CFG(CFG)
 ) u_ops_check (
     .clk(clk),
@@ -16,7 +16,7 @@ bind rft_book rft_book_ops_check #(
 );
 
 // The flipped bits follow the written word, so every write tries a different pair
-bind rft_book rft_secded_check u_secded_check (
+bind rft_book_update rft_secded_check u_secded_check (
     .clk(clk),
     .rst_n(rst_n),
     .data(s3_write.row[0][0]),

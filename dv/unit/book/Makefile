@@ -19,6 +19,8 @@ RTL := $(RTL_ROOT)/rft_pkg.sv \
        $(RTL_ROOT)/book/rft_book_mirror.sv \
        $(RTL_ROOT)/book/rft_book_errors.sv \
        $(RTL_ROOT)/book/rft_book_tob.sv \
+       $(RTL_ROOT)/book/rft_book_kept.sv \
+       $(RTL_ROOT)/book/rft_book_update.sv \
        $(RTL_ROOT)/book/rft_book.sv
 
 .PHONY: run build clean
