@@ -166,6 +166,16 @@ because an operation reads the master three cycles before the previous
 operations on the same row have written it. Every read is compared with every
 write still in flight and the youngest match wins.
 
+We split the forwarding over two stages so that the loop from one operation
+to the next on the same row fits in a cycle. In stage 1 the read is compared
+with the two older writes (the one in stage 3 and the one written in the
+cycle before), and the winner is registered in place of the master row.
+Stage 2 then forwards only from the operation one step ahead of it. That
+operation's write enable comes late, so the operation and its integrity check
+run on both rows at once and the enable picks the outcome. The row passed to
+stage 3 always carries the operation's result on its side, and the write
+enables alone decide whether it lands in the copies or is forwarded.
+
 Unit signals
 ------------
 

@@ -15,6 +15,22 @@ bind rft_book_update rft_book_ops_check #(
     .ok(u_ops.ok)
 );
 
+bind rft_book_update rft_book_ops_check #(
+    .CFG(CFG)
+) u_ops_forward_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .op(u_ops_forward.op),
+    .undo(u_ops_forward.undo),
+    .side(u_ops_forward.side),
+    .level(u_ops_forward.level),
+    .word(u_ops_forward.word),
+    .row(u_ops_forward.row),
+    .result(u_ops_forward.result),
+    .saved(u_ops_forward.saved),
+    .ok(u_ops_forward.ok)
+);
+
 // The flipped bits follow the written word, so every write tries a different pair
 bind rft_book_update rft_secded_check u_secded_check (
     .clk(clk),

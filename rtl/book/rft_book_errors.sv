@@ -46,14 +46,30 @@ module rft_book_errors
   localparam int unsigned INSTRUMENTS = CFG.instruments;
   localparam int unsigned EVENT_W = 8;
 
+  localparam int unsigned GROUP = 16;
+  localparam int unsigned GROUPS = (INSTRUMENTS + GROUP - 1) / GROUP;
+  localparam int unsigned GROUP_W = rft_clog2(GROUP);
+
   // Lowest set bit of an instrument bitmap
+  // We search in groups of 16 and then among the groups, so that no priority
+  // chain runs across all instruments.
   function automatic logic [INST_ADDR_W-1:0] lowest(input logic [INSTRUMENTS-1:0] bits);
-    logic [INST_ADDR_W-1:0] index;
-    index = '0;
-    for (int i = INSTRUMENTS - 1; i >= 0; i--) begin
-      if (bits[i]) index = INST_ADDR_W'(i);
+    logic        [GROUPS*GROUP-1:0]              padded;
+    logic        [      GROUPS-1:0]              group_any;
+    logic        [      GROUPS-1:0][GROUP_W-1:0] group_index;
+    int unsigned                                 group;
+    padded = '0;
+    padded[INSTRUMENTS-1:0] = bits;
+    group = 0;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      group_any[g]   = padded[g*GROUP+:GROUP] != '0;
+      group_index[g] = '0;
+      for (int i = GROUP - 1; i >= 0; i--) begin
+        if (padded[g*GROUP+i]) group_index[g] = GROUP_W'(i);
+      end
+      if (group_any[g]) group = g;
     end
-    return index;
+    return INST_ADDR_W'(group * GROUP + 32'(group_index[group]));
   endfunction
 
   // Requests
@@ -68,8 +84,14 @@ module rft_book_errors
 
   assign ecc_pick = lowest(pending_ecc);
   assign integrity_pick = lowest(pending_integrity);
-  assign scrub_pick = lowest(pending_scrub);
-  assign scrub_any = pending_scrub != '0;
+
+  // Scrub pick
+  // The pick is registered so that the priority search stays off the path
+  // into the master read address. A pick whose bit was cleared by the scrub
+  // taken in the last cycle is not offered again.
+  logic scrub_found;
+
+  assign scrub_any = scrub_found && pending_scrub[scrub_pick];
 
   always_comb begin
     next_ecc       = pending_ecc;
@@ -96,7 +118,11 @@ module rft_book_errors
       pending_scrub     <= '0;
       stale_req_valid   <= 1'b0;
       stale_req         <= '0;
+      scrub_found       <= 1'b0;
+      scrub_pick        <= '0;
     end else begin
+      scrub_found       <= pending_scrub != '0;
+      scrub_pick        <= lowest(pending_scrub);
       pending_ecc       <= next_ecc;
       pending_integrity <= next_integrity;
       pending_scrub     <= next_scrub;

@@ -32,17 +32,18 @@ module rft_book_kept
 
   localparam int unsigned INSTRUMENTS = CFG.instruments;
 
-  logic [INSTRUMENTS-1:0] kept;
-  logic [INST_ADDR_W-1:0] read_addr;
-  logic [  RFT_SEQ_W-1:0] kept_seq;
-  logic [INST_ADDR_W-1:0] sweep_index;
-  logic                   s1_sweep;
-  logic [INST_ADDR_W-1:0] s1_sweep_index;
-  logic                   s1_sweep_overwritten;
-  logic                   s1_kept;
-  logic [  RFT_SEQ_W-1:0] s1_seq;
-  logic                   s1_held;
-  logic                   sweep_clear;
+  logic [  INSTRUMENTS-1:0] kept;
+  logic [  INST_ADDR_W-1:0] read_addr;
+  logic [    RFT_SEQ_W-1:0] kept_seq;
+  logic [  INST_ADDR_W-1:0] sweep_index;
+  logic                     s1_sweep;
+  logic [  INST_ADDR_W-1:0] s1_sweep_index;
+  logic [RFT_CHANNEL_W-1:0] s1_sweep_channel;
+  logic                     s1_sweep_overwritten;
+  logic                     s1_kept;
+  logic [    RFT_SEQ_W-1:0] s1_seq;
+  logic                     s1_held;
+  logic                     sweep_clear;
 
   assign read_addr = apply_valid ? apply_instrument : sweep_index;
 
@@ -61,7 +62,7 @@ module rft_book_kept
 
   assign s1_held = s1_kept && rft_seq_le(s1_seq, kept_seq, CFG.seq_width);
   assign sweep_clear = s1_sweep && !s1_sweep_overwritten && rft_seq_lt(
-      kept_seq, channel_state[regs.inst_channel[s1_sweep_index]].commit, CFG.seq_width
+      kept_seq, channel_state[s1_sweep_channel].commit, CFG.seq_width
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -87,8 +88,11 @@ module rft_book_kept
     end
   end
 
+  // The channel of the swept instrument is looked up a cycle ahead, with the
+  // RAM read, to keep the table search off the compare with C.
   always_ff @(posedge clk) begin
     s1_seq <= apply_seq;
+    s1_sweep_channel <= regs.inst_channel[sweep_index];
   end
 
 endmodule

@@ -271,19 +271,18 @@ module rft_book_update
 
   logic             s2_journal;
   rft_cls_t         s2_cls;
-  rft_row_t   [1:0] s2_row;
+  rft_row_t   [1:0] s2_base_row;
+  logic       [1:0] s2_base_forwarded;
   logic       [1:0] s2_corrected;
   logic       [1:0] s2_uncorrectable;
   logic             s2_match_stage3;
-  logic             s2_match_write1;
-  logic             s2_match_write2;
   logic             s3_valid;
   logic       [1:0] s3_we;
   logic       [1:0] write1_we;
-  logic       [1:0] write2_we;
   row_write_t       s3_write;
   row_write_t       write1;
-  rft_row_t   [1:0] write2_row;
+  logic             s1_match_stage3;
+  logic             s1_match_write1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -295,42 +294,57 @@ module rft_book_update
     end
   end
 
-  // The three candidates become stage 3 and the two written rows in the next cycle
+  // Older writes in flight
+  // Stage 3 and the write of the last cycle become the two written rows of
+  // the next cycle, so we pick among them here and register the winner. Only
+  // the operation now in stage 2 is left to forward in stage 2 itself.
+  assign s1_match_stage3 = s3_valid && (s3_write.instrument == s1_op.instrument);
+  assign s1_match_write1 = (write1_we != '0) && (write1.instrument == s1_op.instrument);
+
   always_ff @(posedge clk) begin
     s2_op            <= s1_op;
     s2_cls           <= s1_cls;
-    s2_row           <= s1_row;
     s2_corrected     <= s1_corrected;
     s2_uncorrectable <= s1_uncorrectable;
     s2_match_stage3  <= (s2_kind != OP_IDLE) && (s2_op.instrument == s1_op.instrument);
-    s2_match_write1  <= s3_valid && (s3_write.instrument == s1_op.instrument);
-    s2_match_write2  <= (write1_we != '0) && (write1.instrument == s1_op.instrument);
-  end
-
-  rft_row_t [1:0] current_row;
-  logic     [1:0] forwarded;
-  logic     [1:0] corrected;
-  logic     [1:0] uncorrectable;
-
-  // Youngest write wins
-  always_comb begin
     for (int unsigned side = 0; side < 2; side++) begin
-      forwarded[side] = 1'b1;
-      if (s2_match_stage3 && s3_we[side]) current_row[side] = s3_write.row[side];
-      else if (s2_match_write1 && write1_we[side]) current_row[side] = write1.row[side];
-      else if (s2_match_write2 && write2_we[side]) current_row[side] = write2_row[side];
+      s2_base_forwarded[side] <= 1'b1;
+      if (s1_match_stage3 && s3_we[side]) s2_base_row[side] <= s3_write.row[side];
+      else if (s1_match_write1 && write1_we[side]) s2_base_row[side] <= write1.row[side];
       else begin
-        current_row[side] = s2_row[side];
-        forwarded[side]   = 1'b0;
+        s2_base_row[side] <= s1_row[side];
+        s2_base_forwarded[side] <= 1'b0;
       end
-      corrected[side]     = s2_corrected[side] && !forwarded[side];
-      uncorrectable[side] = s2_uncorrectable[side] && !forwarded[side];
     end
   end
 
-  rft_row_t   op_result;
-  rft_level_t op_saved;
-  logic       op_ok;
+  // Youngest write wins
+  rft_row_t [1:0] current_row;
+  logic     [1:0] forward_stage3;
+  logic     [1:0] corrected;
+  logic     [1:0] uncorrectable;
+
+  always_comb begin
+    for (int unsigned side = 0; side < 2; side++) begin
+      forward_stage3[side] = s2_match_stage3 && s3_we[side];
+      current_row[side] = forward_stage3[side] ? s3_write.row[side] : s2_base_row[side];
+      corrected[side] = s2_corrected[side] && !forward_stage3[side] && !s2_base_forwarded[side];
+      uncorrectable[side] = s2_uncorrectable[side] && !forward_stage3[side] &&
+          !s2_base_forwarded[side];
+    end
+  end
+
+  // Operation on both candidate rows
+  // The operation runs on the row of stage 3 and on the older row at once,
+  // and the write enable of stage 3 picks the outcome. This keeps the select
+  // of the row out of the integrity check, which closes the loop from one
+  // operation to the next on the same row within one cycle.
+  rft_row_t   [1:0] candidate_result;
+  rft_level_t [1:0] candidate_saved;
+  logic       [1:0] candidate_ok;
+  rft_row_t         op_result;
+  rft_level_t       op_saved;
+  logic             op_ok;
 
   rft_book_ops #(
       .CFG(CFG)
@@ -340,11 +354,29 @@ module rft_book_update
       .side(s2_op.side),
       .level(s2_op.level),
       .word(s2_op.word),
-      .row(current_row[s2_op.side]),
-      .result(op_result),
-      .saved(op_saved),
-      .ok(op_ok)
+      .row(s2_base_row[s2_op.side]),
+      .result(candidate_result[0]),
+      .saved(candidate_saved[0]),
+      .ok(candidate_ok[0])
   );
+
+  rft_book_ops #(
+      .CFG(CFG)
+  ) u_ops_forward (
+      .op(s2_op.op),
+      .undo(s2_kind == OP_UNDO),
+      .side(s2_op.side),
+      .level(s2_op.level),
+      .word(s2_op.word),
+      .row(s3_write.row[s2_op.side]),
+      .result(candidate_result[1]),
+      .saved(candidate_saved[1]),
+      .ok(candidate_ok[1])
+  );
+
+  assign op_result = candidate_result[forward_stage3[s2_op.side]];
+  assign op_saved = candidate_saved[forward_stage3[s2_op.side]];
+  assign op_ok = candidate_ok[forward_stage3[s2_op.side]];
 
   // Outcome of the operation
   row_write_t              s2_write;
@@ -376,15 +408,25 @@ module rft_book_update
     else if (s2_convert && !s2_converted) scan_stopped <= 1'b1;
   end
 
+  // Rows to write
+  // The operated side carries the new row whatever the outcome, and only the
+  // write enables depend on the integrity check. A row is never used without
+  // its enable, in a copy or in forwarding.
   always_comb begin
-    s2_write            = '0;
-    s2_we               = '0;
     s2_write.instrument = s2_op.instrument;
-    s2_write.row        = current_row;
-    s2_journal_kind     = RFT_JOURNAL_SHADOW;
-    s2_stale_ecc        = 1'b0;
-    s2_stale_integrity  = 1'b0;
-    report_errors       = 1'b0;
+    s2_write.row = current_row;
+    if (s2_kind == OP_SNAP) s2_write.row = snap_hold;
+    else if (s2_kind == OP_APPLY || s2_kind == OP_REPLAY || s2_kind == OP_UNDO) begin
+      s2_write.row[s2_op.side] = op_result;
+    end
+  end
+
+  always_comb begin
+    s2_we              = '0;
+    s2_journal_kind    = RFT_JOURNAL_SHADOW;
+    s2_stale_ecc       = 1'b0;
+    s2_stale_integrity = 1'b0;
+    report_errors      = 1'b0;
 
     unique case (s2_kind)
       OP_REPLAY: begin
@@ -399,9 +441,8 @@ module rft_book_update
             s2_journal_kind    = RFT_JOURNAL_FAILED;
             s2_stale_integrity = 1'b1;
           end else begin
-            s2_journal_kind = RFT_JOURNAL_APPLIED;
+            s2_journal_kind   = RFT_JOURNAL_APPLIED;
             s2_we[s2_op.side] = 1'b1;
-            s2_write.row[s2_op.side] = op_result;
           end
         end
       end
@@ -418,9 +459,8 @@ module rft_book_update
           s2_journal_kind    = RFT_JOURNAL_FAILED;
           s2_stale_integrity = 1'b1;
         end else begin
-          s2_journal_kind = RFT_JOURNAL_APPLIED;
+          s2_journal_kind   = RFT_JOURNAL_APPLIED;
           s2_we[s2_op.side] = 1'b1;
-          s2_write.row[s2_op.side] = op_result;
         end
       end
       OP_UNDO: begin
@@ -430,12 +470,10 @@ module rft_book_update
           report_errors = 1'b1;
         end else begin
           s2_we[s2_op.side] = 1'b1;
-          s2_write.row[s2_op.side] = op_result;
         end
       end
       OP_SNAP: begin
         s2_we = 2'b11;
-        s2_write.row = snap_hold;
       end
       OP_SCRUB: begin
         if (!s2_op.stale) begin
@@ -485,7 +523,6 @@ module rft_book_update
       s3_convert         <= 1'b0;
       s3_converted       <= 1'b0;
       write1_we          <= '0;
-      write2_we          <= '0;
     end else begin
       s3_valid           <= s2_kind != OP_IDLE;
       s3_we              <= s2_we;
@@ -497,7 +534,6 @@ module rft_book_update
       s3_convert         <= s2_converted || s2_convert_failed;
       s3_converted       <= s2_converted;
       write1_we          <= s3_we;
-      write2_we          <= write1_we;
     end
   end
 
@@ -510,7 +546,6 @@ module rft_book_update
     s3_convert_index    <= s2_op.index;
     write1.instrument   <= s3_write.instrument;
     write1.row          <= s3_write.row;
-    write2_row          <= write1.row;
   end
 
   for (genvar side = 0; side < 2; side++) begin : g_enc
