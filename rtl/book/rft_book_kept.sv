@@ -92,7 +92,7 @@ module rft_book_kept
   // RAM read, to keep the table search off the compare with C.
   always_ff @(posedge clk) begin
     s1_seq <= apply_seq;
-    s1_sweep_channel <= regs.inst_channel[sweep_index];
+    s1_sweep_channel <= regs.inst_channel[RFT_INST_W'(sweep_index)];
   end
 
 endmodule

@@ -58,7 +58,7 @@ module rft_book_mirror
   end
 
   // Errors of a stale instrument are ignored
-  assign checked = pending && !stale[pending_instrument];
+  assign checked = pending && !stale[RFT_INST_W'(pending_instrument)];
 
   always_ff @(posedge clk) begin
     rsp.bid <= row[RFT_SIDE_BID];

@@ -150,7 +150,7 @@ module rft_book_update
   // the cycle in which the journal scan finishes, so that no live apply
   // entering meanwhile is buffered behind the replay
   function automatic logic stale_at_entry(input logic [INST_ADDR_W-1:0] instrument);
-    return stale[instrument] && !((scan_finish || scan_done) &&
+    return stale[RFT_INST_W'(instrument)] && !((scan_finish || scan_done) &&
                                   scan_instrument[INST_ADDR_W-1:0] == instrument);
   endfunction
   assign take_scrub = scrub_any && !take_apply && !take_replay && !take_snap && !rollback_active;
@@ -200,7 +200,7 @@ module rft_book_update
     end else if (take_scrub) begin
       entry_kind = OP_SCRUB;
       entry.instrument = scrub_pick;
-      entry.stale = stale[scrub_pick];
+      entry.stale = stale[RFT_INST_W'(scrub_pick)];
     end
   end
 
