@@ -105,6 +105,15 @@ module rft_book_update
     rft_level_t                 word;
   } stage_op_t;
 
+  // Levels past CFG.levels are held at zero in every row register, so that
+  // synthesis drops them in a reduced configuration.
+  function automatic rft_row_t used_levels(input rft_row_t row);
+    rft_row_t used;
+    used = '0;
+    for (int unsigned j = 0; j < CFG.levels; j++) used[j] = row[j];
+    return used;
+  endfunction
+
   // A row write in flight or just done, both sides
   typedef struct packed {
     logic [INST_ADDR_W-1:0] instrument;
@@ -261,8 +270,8 @@ module rft_book_update
     s1_op  <= entry;
     s1_cls <= cls;
     if (take_snap) begin
-      snap_hold[RFT_SIDE_BID] <= snap_write.bid;
-      snap_hold[RFT_SIDE_ASK] <= snap_write.ask;
+      snap_hold[RFT_SIDE_BID] <= used_levels(snap_write.bid);
+      snap_hold[RFT_SIDE_ASK] <= used_levels(snap_write.ask);
     end
   end
 
@@ -419,6 +428,8 @@ module rft_book_update
     else if (s2_kind == OP_APPLY || s2_kind == OP_REPLAY || s2_kind == OP_UNDO) begin
       s2_write.row[s2_op.side] = op_result;
     end
+    for (int unsigned side = 0; side < 2; side++)
+    s2_write.row[side] = used_levels(s2_write.row[side]);
   end
 
   always_comb begin
