@@ -1,5 +1,5 @@
-// Proof properties of the book operations and SECDED, bound into rft_book for simulation
-bind rft_book rft_book_ops_check #(
+// Proof properties of the book operations and SECDED, bound into the book pipeline for simulation
+bind rft_book_update rft_book_ops_check #(
     .CFG(CFG)
 ) u_ops_check (
     .clk(clk),
@@ -15,8 +15,24 @@ bind rft_book rft_book_ops_check #(
     .ok(u_ops.ok)
 );
 
+bind rft_book_update rft_book_ops_check #(
+    .CFG(CFG)
+) u_ops_forward_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .op(u_ops_forward.op),
+    .undo(u_ops_forward.undo),
+    .side(u_ops_forward.side),
+    .level(u_ops_forward.level),
+    .word(u_ops_forward.word),
+    .row(u_ops_forward.row),
+    .result(u_ops_forward.result),
+    .saved(u_ops_forward.saved),
+    .ok(u_ops_forward.ok)
+);
+
 // The flipped bits follow the written word, so every write tries a different pair
-bind rft_book rft_secded_check u_secded_check (
+bind rft_book_update rft_secded_check u_secded_check (
     .clk(clk),
     .rst_n(rst_n),
     .data(s3_write.row[0][0]),
