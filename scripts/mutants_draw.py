@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
 """Draw the one-line RTL faults of the mutation check into dv/tests/cases/mutants.tsv."""
 import argparse
+import hashlib
 import pathlib
 import re
 import subprocess
 import sys
+import tempfile
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv/tests/cases/mutants.tsv"
@@ -112,13 +114,8 @@ def quotas(sizes):
         (unit, "datapath"): share[unit] - control[unit] for unit in UNITS}
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--dry-run", action="store_true", help="print the draw, write nothing")
-    args = parser.parse_args()
-    if TABLE.exists() and not args.dry_run:
-        sys.exit(f"{TABLE.relative_to(ROOT)} exists; the draw runs once and later draws only add rows")
-
+def listing_pool():
+    """Every candidate line of every unit, and the line count of each unit."""
     pool = {}
     sizes = {unit: 0 for unit in UNITS}
     for unit in UNITS:
@@ -129,12 +126,105 @@ def main():
             for number, code, kind, faults in candidates(path):
                 key = f"{path.relative_to(ROOT)}:{number}"
                 pool[key] = (unit, kind, code, faults)
+    return pool, sizes
+
+
+def shuffled(keys, source):
+    listing = "\n".join(keys) + "\n"
+    return subprocess.run(["shuf", f"--random-source={source}"], input=listing, text=True,
+                          capture_output=True, check=True).stdout.split()
+
+
+def head_commit():
+    return subprocess.run(["git", "-C", str(ROOT), "rev-parse", "--short", "HEAD"],
+                          capture_output=True, text=True, check=True).stdout.strip()
+
+
+def append(count, seed, dry_run):
+    """Draw count more rows on a seed, leaving the rows already in the table as they are."""
+    if not TABLE.exists():
+        sys.exit(f"{TABLE.relative_to(ROOT)} does not exist; draw the table first")
+    changed = subprocess.run(["git", "-C", str(ROOT), "status", "--porcelain", "rtl"],
+                             capture_output=True, text=True, check=True).stdout
+    if changed.strip():
+        sys.exit("rtl/ has changes that are not committed, so the line numbers would name no commit")
+    text = TABLE.read_text()
+    rows = [line.split("\t") for line in text.splitlines()
+            if line and not line.startswith("#") and not line.startswith("id\t")]
+    taken = {(row[3], row[6]) for row in rows}
+    have = {}
+    for row in rows:
+        have[(row[1], row[2])] = have.get((row[1], row[2]), 0) + 1
+
+    pool, sizes = listing_pool()
+    wanted = {key: max(0, share - have.get(key, 0)) for key, share in quotas(sizes).items()}
+
+    # The seed is stretched into the byte stream that shuf reads, so a draw can be repeated
+    stream = b"".join(hashlib.sha256(f"{seed}:{block}".encode()).digest() for block in range(4096))
+    with tempfile.NamedTemporaryFile() as source:
+        source.write(stream)
+        source.flush()
+        drawn = shuffled(pool, source.name)
+
+    # Units below their share of a class go first, then any unit, and the two classes are kept
+    # at their totals
+    classes = {"control": CONTROL_TOTAL, "datapath": TOTAL - CONTROL_TOTAL}
+    for row in rows:
+        classes[row[2]] -= 1
+    picked = []
+    for by_unit, by_class in ((True, True), (False, True), (False, False)):
+        for key in drawn:
+            if len(picked) == count:
+                break
+            unit, kind, code, faults = pool[key]
+            path, number = key.split(":")
+            if (path, code.strip()) in taken or key in picked:
+                continue
+            if (by_unit and wanted[(unit, kind)] <= 0) or (by_class and classes[kind] <= 0):
+                continue
+            wanted[(unit, kind)] -= 1
+            classes[kind] -= 1
+            picked.append(key)
+
+    first = max(int(row[0][1:]) for row in rows) + 1
+    lines = []
+    for index, key in enumerate(picked):
+        unit, kind, code, faults = pool[key]
+        path, number = key.split(":")
+        name, new = faults[(len(rows) + index) % len(faults)]
+        lines.append("\t".join([f"m{first + index:02d}", unit, kind, path, number, name,
+                                code.strip(), new.strip(), DEFAULT_TEST[unit], "-"]))
+    note = (f"# Rows m{first:02d} to m{first + len(picked) - 1:02d} added at commit {head_commit()} "
+            f"with seed {seed}, whose files their line numbers refer to.")
+    if dry_run:
+        print(note)
+        print("\n".join(lines))
+        return
+    header, body = [], []
+    for line in text.splitlines():
+        (header if line.startswith("#") else body).append(line)
+    TABLE.write_text("\n".join(header + [note] + body + lines) + "\n")
+    print(f"added {len(lines)} rows to {TABLE.relative_to(ROOT)}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--dry-run", action="store_true", help="print the draw, write nothing")
+    parser.add_argument("--append", type=int, metavar="COUNT",
+                        help="add COUNT rows to the existing table")
+    parser.add_argument("--seed", type=int, default=1, help="seed of an appended draw")
+    args = parser.parse_args()
+    if args.append:
+        append(args.append, args.seed, args.dry_run)
+        return
+    if TABLE.exists() and not args.dry_run:
+        sys.exit(f"{TABLE.relative_to(ROOT)} exists; the draw runs once and later draws only add rows")
+
+    pool, sizes = listing_pool()
     wanted = quotas(sizes)
 
     # One shuffle over every candidate, read in order until each unit's quota is filled
-    listing = "\n".join(pool) + "\n"
-    drawn = subprocess.run(["shuf", f"--random-source={RANDOM}"], input=listing, text=True,
-                           capture_output=True, check=True).stdout.split()
+    drawn = shuffled(pool, RANDOM)
     rows = []
     for key in drawn:
         unit, kind, code, faults = pool[key]
@@ -146,8 +236,7 @@ def main():
         rows.append((unit, kind, path, number, name, code.strip(), new.strip()))
     rows.sort(key=lambda row: (UNITS.index(row[0]), row[2], int(row[3])))
 
-    commit = subprocess.run(["git", "-C", str(ROOT), "rev-parse", "--short", "HEAD"],
-                            capture_output=True, text=True, check=True).stdout.strip()
+    commit = head_commit()
     lines = [
         "# Deliberate test bugs: each row is applied to a copy of rtl/ under build/mutants/, never to the product.",
         "# Columns are tab-separated. The test is a suite and test (tb TEST SEED, unit/book TEST, unit/syst TEST).",

@@ -13,8 +13,17 @@ build_timeout=${MUTANT_BUILD_TIMEOUT:-2400}
 run_timeout=${MUTANT_RUN_TIMEOUT:-1800}
 mkdir -p "$work"
 
-# Rows as id, file, line, old, new, test, waiver
+# Rows as id, file, line, old, new, test, waiver. Rows added by a later draw name their own
+# commit in a "# Rows mA to mB added at commit" line.
 base=$(sed -n 's/^# Drawn at commit \([0-9a-f]*\).*/\1/p' "$table")
+row_base() {
+  awk -v id="${1#m}" -v base="$base" '
+    /^# Rows m[0-9]+ to m[0-9]+ added at commit [0-9a-f]+/ {
+      first = substr($3, 2) + 0; last = substr($5, 2) + 0
+      if (id + 0 >= first && id + 0 <= last) base = $9
+    }
+    END { print base }' "$table"
+}
 rows=$(awk -F'\t' '!/^#/ && $1 != "id" && NF >= 10 {print}' "$table")
 if [ $# -gt 0 ]; then
   rows=$(echo "$rows" | awk -F'\t' -v ids=" $* " 'index(ids, " " $1 " ")')
@@ -41,7 +50,7 @@ copy_tree() {
 # through a diff against that commit, or else found as the nearest copy of its old text.
 # Exit 3: the old text is gone. Exit 4: two copies are equally near.
 apply_fault() {
-  python3 - "$root" "$base" "$@" <<'EOF'
+  python3 - "$root" "$@" <<'EOF'
 import difflib, pathlib, subprocess, sys
 root, base, path, file, number, old, new = sys.argv[1:8]
 path, number = pathlib.Path(path), int(number)
@@ -148,7 +157,7 @@ run_row() {
   local dir=$work/$id suite name seed outcome status
   read -r suite name seed <<<"$test"
   copy_tree "$dir"
-  apply_fault "$dir/$file" "$file" "$line" "$old" "$new" >"$dir/apply.log" 2>&1
+  apply_fault "$(row_base "$id")" "$dir/$file" "$file" "$line" "$old" "$new" >"$dir/apply.log" 2>&1
   status=$?
   case $status in
     0) tail -n 1 "$dir/apply.log" >"$dir/line" ;;
