@@ -715,8 +715,11 @@ package rft_model_pkg;
       return frames[id].ended && frames[id].good;
     endfunction
 
-    // Makes room for one journal entry
+    // Makes room for one journal entry. Entries of frames that ended good retire first, which
+    // matters in the middle of a rollback's redo, and only then is a frame treated as bad.
     function void journal_reserve();
+      if (journal.size() < int'(cfg.journal_depth)) return;
+      retire();
       if (journal.size() < int'(cfg.journal_depth)) return;
       counters[RFT_CNT_JOURNAL_FULL]++;
       kill_frame(journal[0].frame);
@@ -1663,7 +1666,8 @@ package rft_model_pkg;
     endfunction
 
     // Counters 0 to 15, 20 to 32 and 37 follow from the calls alone.
-    // Timing-sensitive: 16 and 17 (gap timing), 18 and 19 (always 0 here),
+    // Timing-sensitive: 16 and 17 (gap timing), 18, 19 and 39 (always 0 here, because queue
+    // and buffer room depend on how long the block's rollbacks take),
     // 33 and 34 (jobs and coalescing), 35 (decisions made, from those jobs),
     // 36 (queue drops under backpressure) and 38 (notifications).
     function bit [31:0] counter(int k);
