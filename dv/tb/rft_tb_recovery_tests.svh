@@ -914,6 +914,6 @@ task automatic run_recovery_test(string name);
     "replay_into_journal": test_replay_into_journal();
     "snapshot_kept_redo": test_snapshot_kept_redo();
     "random_faults": test_random_faults(1000);
-    default: fail($sformatf("unknown test %s", name));
+    default: run_cover_test(name);
   endcase
 endtask

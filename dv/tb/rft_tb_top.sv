@@ -1076,9 +1076,13 @@ module rft_tb_top;
   // End-of-test checks against the model
   // ------------------------------------------------------------------
 
-  // Whether a late copy is a shadow or a duplicate depends on when C moves, so only the sum
-  // of counters 13 and 14 is compared
-  localparam int TIMING_COUNTERS[11] = '{13, 14, 16, 17, 18, 19, 33, 34, 35, 36, 38};
+  // Whether a late copy is a shadow or a duplicate depends on when C moves, and a copy lost to
+  // a full line queue is counted there instead, so counters 13, 14, 18 and 19 are compared as
+  // one sum. A snapshot frame dropped for lack of room is counted in 39 instead of by its
+  // outcome, which the tests that fill the buffer keep to ignored snapshots (29).
+  localparam int TIMING_COUNTERS[13] = '{13, 14, 16, 17, 18, 19, 29, 33, 34, 35, 36, 38, 39};
+  int copy_counters[$] = '{13, 14, 18, 19};
+  int ignored_counters[$] = '{29, 39};
 
   function automatic bit timing_counter(int k);
     foreach (TIMING_COUNTERS[i]) if (TIMING_COUNTERS[i] == k) return 1;
@@ -1198,23 +1202,25 @@ module rft_tb_top;
     end
   endtask
 
+  task automatic compare_sum(int counters[$], string what);
+    bit [31:0] data;
+    bit [31:0] block_sum;
+    bit [31:0] model_sum;
+    block_sum = 0;
+    model_sum = 0;
+    foreach (counters[i]) begin
+      reg_read(16'(RFT_REG_COUNTER_BASE + 4 * counters[i]), data);
+      block_sum += data;
+      model_sync();
+      model_sum += model.counter(counters[i]);
+    end
+    if (block_sum != model_sum) fail($sformatf("%s %0d, model %0d", what, block_sum, model_sum));
+  endtask
+
   task automatic check_counters();
     bit [31:0] data;
-    bit [31:0] shadows;
-    reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_SHADOW), shadows);
-    reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_DUPLICATE), data);
-    if (shadows + data != model.counter(RFT_CNT_SHADOW) + model.counter(RFT_CNT_DUPLICATE))
-      fail($sformatf(
-           "shadows and duplicates %0d + %0d, model %0d + %0d",
-           shadows,
-           data,
-           model.counter(
-               RFT_CNT_SHADOW
-           ),
-           model.counter(
-               RFT_CNT_DUPLICATE
-           )
-           ));
+    compare_sum(copy_counters, "shadows, duplicates and line queue overflows");
+    compare_sum(ignored_counters, "ignored snapshots and snapshot frames without room");
     for (int k = 0; k < RFT_CNT_COUNT; k++) begin
       if (timing_counter(k)) continue;
       reg_read(16'(RFT_REG_COUNTER_BASE + 4 * k), data);
@@ -1567,6 +1573,7 @@ module rft_tb_top;
   `include "rft_tb_ratio_tests.svh"
   `include "rft_tb_recovery_tests.svh"
   `include "rft_tb_cover.svh"
+  `include "rft_tb_cover_tests.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "startup";
