@@ -4,8 +4,8 @@
 function automatic void channel_ops(int channel, int count, int event_every,
                                     output rft_msg_t msgs[$]);
   for (int k = 0; k < count; k++)
-    msgs.push_back(stim.gen_random_op(4 * channel + urand(0, 3),
-                                      k % event_every == event_every - 1 || k == count - 1));
+  msgs.push_back(stim.gen_random_op(
+                 4 * channel + urand(0, 3), k % event_every == event_every - 1 || k == count - 1));
 endfunction
 
 function automatic rft_tb_frame frame_of(int channel, rft_msg_t msgs[$], int first, int last);
@@ -98,8 +98,9 @@ task automatic hold_two_frames(int line, int older_hold);
     channel_ops(c, WINDOW + 2, 5, windowed[c]);
     held_back[c] = '{windowed[c][0], windowed[c][1]};
     for (int k = 2; k < WINDOW + 2; k += 46) begin
-      void'(stim.queue_frame(line, frame_of(c, windowed[c], k, (k + 45 > WINDOW + 1) ?
-                                            WINDOW + 1 : k + 45)));
+      void'(stim.queue_frame(
+          line, frame_of(c, windowed[c], k, (k + 45 > WINDOW + 1) ? WINDOW + 1 : k + 45)
+      ));
       stim.pad_line(line, stim.line_q[line].size() + 8);
     end
   end
@@ -144,7 +145,7 @@ endtask
 function automatic rft_tb_frame ignored_snapshots(int instrument, bit [31:0] seq);
   rft_tb_frame frame;
   rft_tb_frame second;
-  frame = filler_snapshot(instrument, seq);
+  frame  = filler_snapshot(instrument, seq);
   second = filler_snapshot(instrument, seq);
   foreach (second.msgs[i]) frame.add(second.msgs[i]);
   return frame;
