@@ -15,7 +15,9 @@ RFT_CFG_rft_arb = '{instruments:256,levels:10,spreads:64,channels:2,legs:2,ratio
 # Sixteen instruments and four spreads. Every instrument, spread and threshold register is
 # another copy of the same write and read logic, while the counters, the AXI4-Lite path and
 # the banked read mux keep their full size. Synthesis gives 29,336 cells against 97,714, and
-# 13,508 of them are the buffers on register outputs that are constant at this size.
+# 12,324 of them are buffers that drive register outputs which are constant at this size.
+# Every output bit of the register block still needs a driver, a tie cell or a flop, and a
+# port buffer, so the unit is placed at this size but not routed.
 RFT_CFG_rft_csr = '{instruments:16,levels:10,spreads:4,channels:4,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:256,pool_depth:1024,window_depth:128,staging_depth:64,line_queue_depth:256,decision_queue_depth:16,tag_width:8,seq_width:32}
 
 # Four levels instead of ten for the array. The cells, the merge and the walks keep their
