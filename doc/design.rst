@@ -548,20 +548,26 @@ Physical design
 ---------------
 
 The layout runs unit by unit, because the whole block is several times
-larger than the flow can place and route in an hour. Each unit is the
+larger than the flow can place and route on one machine. Each unit is the
 top of its own OpenROAD-flow-scripts run on ASAP7 (``syn/config.mk``) with
 one clock of 2560 ps and the constraints of ``syn/rft.sdc``. A quarter of the
 period is assumed outside every unit port, as maximum input and output
-delay, and the minimum delays are zero. Setup is checked at the slow corner
-(WC) and hold at both corners.
+delay, and the minimum delays are zero. After placement setup is judged at the
+slow corner (WC, SS at 0.63 V and 100 C). After routing setup and hold are both
+checked at WC and at the fast corner (BC, FF at 0.77 V and 25 C), and hold is
+repaired by the flow after clock tree synthesis.
 
 ``scripts/pnr.sh UNIT place`` stops after global placement, fanout repair
-(``repair_design``), detailed placement and ``repair_timing``, which is the
-point where the unit timing is judged (``make pnr-place`` runs every unit).
-``scripts/pnr.sh UNIT finish`` continues through clock tree synthesis and
-routing (``make pnr``). Both write a summary with the worst slack, the start
-and end of the worst path and its logic depth, and fail when a report or a
-figure is missing.
+(``repair_design``), detailed placement and ``repair_timing``
+(``make pnr-place`` runs every unit of ``PNR_UNITS``).
+``scripts/pnr.sh UNIT finish`` continues through clock tree synthesis,
+global and detailed routing and the final reports, and ``make pnr`` runs it
+for every unit of ``PNR_ROUTE_UNITS`` in the Makefile. Both write a summary
+with the cell and macro counts, the worst setup and hold slack per corner,
+the start and end of each worst path and its logic depth. A routed run also
+counts the nets without wires and the violations in the router's DRC report.
+The script fails on a missing report or figure, on any negative slack, and
+after routing on any unrouted net or DRC violation.
 
 Every unit has the whole register block on its ports, which is more than
 13,000 pins. The die is therefore sized for its pins as well as its cells,
@@ -593,7 +599,11 @@ read port:
 
 Banks are selected by the high address bits and the bank of a read is kept
 for the cycle after, and columns are padded to the macro width. The write
-mask is tied high. The simulation models of the three macros are in
+mask follows the bank write enable. A mask tied high would cost one tie cell
+per mask pin (64 per macro) after the flow's tie fanout repair. In ``rft_dec``
+64 of the 66 cells that detailed placement could not legalize (DPL-0036) were
+the mask tie cells of one ladder macro, left on the macro's pin edge next to
+the top of the core. The simulation models of the three macros are in
 ``syn/macros``. Like the behavioural wrapper they hold the read data while
 the read enable is low and return the old word when a read meets a write to
 the same address. ``dv/netlist/ram_check.sh`` compares the tiled wrapper
@@ -602,10 +612,67 @@ with the behavioural one in Icarus on eight shapes.
 Reduced configurations
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``rft_syst`` is placed with four levels instead of ten (``RFT_CFG_rft_syst``
-in ``syn/config.mk``). The cells, the merge and the walks keep their
-per-level logic, so only their number and the ladder width shrink. Every
-other unit is run at the full size of the calendar build.
+A unit that would pass about 40,000 cells is laid out at a smaller
+configuration, given as ``RFT_CFG_<unit>`` in ``syn/config.mk`` with its
+reason beside it. Only counts and depths shrink. Prices, quantities,
+sequences and tags keep their widths, so every kind of path of the full size
+is still in the unit. We size a configuration with the flow's synthesis step
+alone. Placement then adds one tie cell per reset flop (for the unused set
+pin), a buffer on every used port and the repair buffers, so the full-size
+``rft_csr`` grew from 97,714 cells after synthesis to 128,135 after
+placement.
+
+.. list-table:: Layout configuration per unit (cells after the flow's synthesis)
+   :header-rows: 1
+
+   * - unit
+     - configuration
+     - cells
+     - run by
+   * - ``rft_rx``
+     - full size
+     - 6,243
+     - ``make pnr``
+   * - ``rft_arb``
+     - 2 channels
+     - 29,941 (41,408 at full size)
+     - ``make pnr``
+   * - ``rft_csr``
+     - 16 instruments, 4 spreads
+     - 29,336 (97,714 at full size)
+     - ``make pnr-place``
+   * - ``rft_dec``
+     - full size
+     - 55,394 (51,210 with 16 spreads)
+     - ``make pnr-place``
+   * - ``rft_syst``
+     - 4 levels
+     - 86,302 (measured with 16 spreads)
+     - ``make pnr-place``
+   * - ``rft_book``
+     - full size
+     - 122,477 with 64 instruments, 4 levels and a 64-entry journal
+     - ``make pnr-place``
+   * - ``rft_recov``
+     - full size
+     - 69,615 with 64 instruments, 4 levels, journal 64, pool 256, window 64 and staging 32
+     - ``make pnr-place``
+
+``rft_dec``, ``rft_syst``, ``rft_book`` and ``rft_recov`` have no
+configuration under the limit. Their rows and ladders are typed with
+``RFT_LEVELS_MAX`` levels whatever ``CFG.levels`` is, so fewer levels or
+spreads leave most of the flops in place. A smaller depth can even add cells,
+because a RAM of 4,096 bits or less moves from the macros into flops. For
+example ``rft_dec`` with 16 spreads keeps its leg prices (16 entries of 192
+bits) in 3,072 flops. These units are placed but not routed.
+
+``rft_csr`` is small in logic at 16 instruments and 4 spreads, but it drives
+the whole register block of more than 13,000 output bits at any
+configuration. At full size placement added 12,900 output buffers to it. In
+the reduced netlist 12,324 output bits are constants, each driven by its own
+buffer from one tie net, and the tie fanout repair gives every one of those
+buffers its own tie cell. It is therefore placed at the reduced size and not
+routed.
 
 Gate-level test
 ~~~~~~~~~~~~~~~
