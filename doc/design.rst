@@ -260,8 +260,10 @@ both are high.
        and snapshot writes leave
    * - ``pool_push_valid``, ``pool_push``
      - a retired buffered entry for the replay pool
-   * - ``pool_push_now``, ``pool_push_now_instrument``
-     - an entry retires into the pool in this cycle and is pushed in the next
+   * - ``pool_closing``
+     - from ``rft_recov``: the pool walk of ``scan_instrument`` ends in this
+       cycle unless a push of that instrument arrives, so the journal retires
+       no entry of it
    * - ``scan_valid``, ``scan_instrument``, ``scan_seq``, ``scan_done``
      - the journal step of a replay, and its end once the instrument's last
        buffered entry is converted
@@ -454,14 +456,17 @@ An accepted snapshot is written to every book copy at once, and the job
 (instrument and S) goes into a replay queue as deep as the instrument count.
 A snapshot for an instrument whose replay is queued or running is ignored,
 so the queue can never fill. Replays run one at a time from the queue head.
-Each walks the instrument's pool list and then scans the journal, as
-described below. In the book a snapshot write takes a free slot ahead of a
+Each walks the instrument's pool list and then follows the instrument's
+chain in the journal, as described below. In the book a snapshot write takes a free slot ahead of a
 replay, so that a long replay never holds decisions back.
 
 A gap expiry on the channel or a stale request for the instrument cancels a
 replay. The running one is abandoned at once. A queued one is marked and
 dropped when it reaches the head, and until then a new snapshot for that
-instrument waits, so that the queue never holds two jobs for it.
+instrument waits, so that the queue never holds two jobs for it. The journal
+sees the cancel one cycle later, because ``scan_valid`` comes straight from
+the replay state register. A ``scan_done`` in that cycle finds the replay
+gone and is ignored, so the instrument stays stale.
 
 The pool also sweeps its ring at one slot per cycle, reading a second copy
 of the owner RAM. An entry that has fallen more than 2^30 behind its
@@ -494,42 +499,54 @@ Replay into the journal
 -----------------------
 
 When the pool walk of a replay has finished, ``rft_recov`` asks the book to
-scan the journal (``scan_valid`` with the instrument and S). The journal reads
-one entry per cycle from its oldest entry to its newest written one. The scan
-shares the entry RAM's read port with the retirement prefetch and takes it
-first. Each buffered entry of the instrument above S is held and enters the
-update pipeline as a replay in a free slot. Its outcome comes back from stage
-3. An entry that applied is marked converted, and the word that it overwrote
-goes into a RAM of its own, so that an undo can restore it. An entry that
-failed the integrity check is marked failed. The marks are flops per journal
-index and are cleared when the slot is written again. A converted entry reads
-as applied for the undo, the snapshot refusal and retirement, and it retires
-as final, never into the pool.
+scan the journal (``scan_valid`` with the instrument and S). Every buffered
+entry is linked into a chain of its instrument as it is written. The chain
+has a head, a tail and a valid flag per instrument, and every journal index
+keeps the index of the next entry in flops and that of the previous one in a
+small RAM. The scan follows the instrument's chain from its head at one entry
+per cycle, so it reads only the instrument's own buffered entries, oldest
+first. It shares the entry RAM's read port with the retirement prefetch and
+takes it first. Each buffered entry above S is held and enters the update
+pipeline as a replay in a free slot. Its outcome comes back from stage 3. An
+entry that applied is marked converted, and the word that it overwrote goes
+into a RAM of its own, so that an undo can restore it. An entry that failed
+the integrity check is marked failed. The marks are flops per journal index
+and are cleared when the slot is written again. A converted entry reads as
+applied for the undo, the snapshot refusal and retirement, and it retires as
+final, never into the pool.
+
+Entries leave a chain only at its two ends, so a chain always runs in
+journal order. Retirement takes the instrument's oldest entry off the head,
+and the back walk of a rollback takes the newest off the tail and makes the
+stored previous entry the tail again. A converted entry stays in its chain
+until it retires, and a later scan passes over it.
 
 Three orderings need care.
 
-* The pool walk does not finish in a cycle in which the journal retires an
-  entry of the same instrument into the pool (``pool_push_now``), because that
-  entry reaches the pool one cycle later. From the first scan cycle on, the
-  head never retires an entry that the scan has not passed or whose
-  conversion is still in the pipeline. Retirement only waits while the scan
-  waits for a book slot.
-* The scan finishes once it has passed every written entry, with no
+* The pool walk ends one cycle after it first finds the instrument's list
+  empty. In that cycle ``rft_recov`` raises ``pool_closing`` and the journal
+  retires no entry of the instrument, while an entry that retired into the
+  pool in the cycle before arrives as a push and keeps the walk going. From
+  the first scan cycle on, the head never retires an entry of the chain that
+  the scan has not finished with or whose conversion is still in the
+  pipeline. Retirement only waits while the scan waits for a book slot.
+* The scan finishes once it has passed the tail of the chain, with no
   conversion in flight and no apply of the instrument on its way to the
-  journal. In that cycle and the next the book already treats the instrument
-  as valid at its entry stage, so that a live apply entering then is applied
-  and not buffered behind the replay. ``rft_recov`` clears the stale bit on
-  ``scan_done``.
+  journal. In that cycle and the next the book already treats the
+  instrument as valid at its entry stage, so that a live apply entering then
+  is applied and not buffered behind the replay. ``rft_recov`` clears the
+  stale bit on ``scan_done``.
 * The first conversion that fails stops the scan, and a conversion right
   behind it in the pipeline leaves its entry buffered and the book alone. The
   stale request of the failure then cancels the replay.
 
-The scan pauses while a rollback runs. If the walk starts at or before the
-oldest entry that the scan has not finished with, the scan resumes from the
-walk's first entry, because the forward walk writes that range again.
-Undoing a converted entry raises a stale request with the integrity cause,
-which cancels the replay (or makes the instrument stale again if the replay
-has ended) and raises F to C - 1.
+The scan pauses while a rollback runs. If every entry that the scan has
+finished with lies before the walk's first entry, the scan goes on behind
+the last of them once the forward walk has linked the redone entries again.
+Otherwise it starts over from the chain head and passes over the entries
+that it converted before. Undoing a converted entry raises a stale request
+with the integrity cause, which cancels the replay (or makes the instrument
+stale again if the replay has ended) and raises F to C - 1.
 
 For example, with X stale and its entries 10 to 12 buffered in an open frame,
 a snapshot with S = 10 replays nothing from the pool. The scan then converts

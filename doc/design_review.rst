@@ -51,9 +51,8 @@ cases in that document.
        as it passes the newest one, with the flip bypassed to the book stage.
      - Murphi ``protocol_errors``, ``protocol_gaps`` and ``pipeline``,
        ``rft_book`` unit test ``journal_replay``, ``replay_into_journal``. The
-       recovery at line rate is ``replay256``. The RTL reaches the journal's
-       entries by a scan from the oldest entry, not by a chain (a known
-       issue).
+       recovery at line rate is ``replay256``. The journal step follows a
+       chain of the instrument's buffered entries.
    * - DR-4
      - Book reads were not ordered with writes in flight, so reads during
        drain, redo and replay bursts missed recent updates, and a late job
