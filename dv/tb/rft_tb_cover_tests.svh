@@ -175,6 +175,7 @@ endtask
 task automatic test_rollback_chain(int line);
   rft_msg_t traffic[$];
   bit [31:0] snapshot_seq[2];
+  drops_expected = 1'b1;
   configure(1);
   enable_fillers();
   start_books();

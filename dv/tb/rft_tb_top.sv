@@ -1076,13 +1076,16 @@ module rft_tb_top;
   // End-of-test checks against the model
   // ------------------------------------------------------------------
 
-  // Whether a late copy is a shadow or a duplicate depends on when C moves, and a copy lost to
-  // a full line queue is counted there instead, so counters 13, 14, 18 and 19 are compared as
-  // one sum. A snapshot frame dropped for lack of room is counted in 39 instead of by its
-  // outcome, which the tests that fill the buffer keep to ignored snapshots (29).
+  // Whether a late copy is a shadow or a duplicate depends on when C moves, so only the sum
+  // of counters 13 and 14 is compared. A test that fills a line queue or the snapshot buffer
+  // on purpose sets drops_expected: a copy lost to a full line queue is then counted in 18 or
+  // 19 instead, and a snapshot frame dropped for lack of room in 39 instead of by its outcome,
+  // which such tests keep to ignored snapshots (29). Those counters are then compared as sums.
   localparam int TIMING_COUNTERS[13] = '{13, 14, 16, 17, 18, 19, 29, 33, 34, 35, 36, 38, 39};
-  int copy_counters[$] = '{13, 14, 18, 19};
-  int ignored_counters[$] = '{29, 39};
+  bit drops_expected = 1'b0;
+  int copy_counters[$] = '{13, 14};
+  int copy_drop_counters[$] = '{13, 14, 18, 19};
+  int ignored_drop_counters[$] = '{29, 39};
 
   function automatic bit timing_counter(int k);
     foreach (TIMING_COUNTERS[i]) if (TIMING_COUNTERS[i] == k) return 1;
@@ -1219,8 +1222,16 @@ module rft_tb_top;
 
   task automatic check_counters();
     bit [31:0] data;
-    compare_sum(copy_counters, "shadows, duplicates and line queue overflows");
-    compare_sum(ignored_counters, "ignored snapshots and snapshot frames without room");
+    if (drops_expected) begin
+      compare_sum(copy_drop_counters, "shadows, duplicates and line queue overflows");
+      compare_sum(ignored_drop_counters, "ignored snapshots and snapshot frames without room");
+    end else begin
+      compare_sum(copy_counters, "shadows and duplicates");
+      compare_sum('{RFT_CNT_OVERFLOW_A}, "line queue overflows on A");
+      compare_sum('{RFT_CNT_OVERFLOW_B}, "line queue overflows on B");
+      compare_sum('{RFT_CNT_SNAP_IGNORED}, "ignored snapshots");
+      compare_sum('{RFT_CNT_SNAP_NO_ROOM}, "snapshot frames without room");
+    end
     for (int k = 0; k < RFT_CNT_COUNT; k++) begin
       if (timing_counter(k)) continue;
       reg_read(16'(RFT_REG_COUNTER_BASE + 4 * k), data);
