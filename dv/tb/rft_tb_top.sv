@@ -569,7 +569,8 @@ module rft_tb_top;
 
   // A decision beat presented on the port, taken or not, makes the retracts of its frames
   // needed. The block takes a frame's tag a few cycles after its header is complete, so a beat
-  // in those cycles still belongs to the previous frame of that tag.
+  // in those cycles still belongs to the previous frame of that tag. A bad frame that ended
+  // before its tag was taken again is an earlier use of the tag and is left alone.
   function automatic void on_present();
     bit [7:0] tags[2];
     tags[0] = dec_tuser[47:40];
@@ -579,7 +580,7 @@ module rft_tb_top;
       tag_presented[line][tags[line]] = 1;
       foreach (bad_frames[i])
       if (bad_frames[i].line == line && bad_frames[i].tag == int'(tags[line]) &&
-          !bad_frames[i].seen)
+          !bad_frames[i].seen && bad_frames[i].bad_cycle >= tag_start[line][tags[line]])
         bad_frames[i].needed = 1;
     end
   endfunction
