@@ -201,6 +201,7 @@ module rft_tb_top;
   bit tag_presented[2][256];
   bit dec_held = 0;
   int retract_beats = 0;
+  int notify_beats = 0;
   int dec_backpressure = 0;
   bit have_number = 0;
   bit [31:0] last_number;
@@ -590,6 +591,7 @@ module rft_tb_top;
     spread = int'(dec_tdata[61:56]);
     if (dec_tdata[31:0] != 0) fail("notification with non-zero reserved bits");
     notify_version[spread] = int'(dec_tdata[55:40]);
+    notify_beats++;
     if (verbose)
       $display(
           "[%0d] notification spread %0d version %0d validity %b",
@@ -1049,6 +1051,7 @@ module rft_tb_top;
     for (int l = 0; l < 2; l++) for (int t = 0; t < 256; t++) tag_retracted[l][t] = 0;
     for (int l = 0; l < 2; l++) for (int t = 0; t < 256; t++) tag_presented[l][t] = 0;
     retract_beats = 0;
+    notify_beats = 0;
     dec_held = 0;
     for (int s = 0; s < RFT_SPREADS_MAX; s++) begin
       trigger_valid[s] = 0;
@@ -1216,6 +1219,7 @@ module rft_tb_top;
                RFT_CNT_DUPLICATE
            )
            ));
+    check_counter_relations();
     for (int k = 0; k < RFT_CNT_COUNT; k++) begin
       if (timing_counter(k)) continue;
       reg_read(16'(RFT_REG_COUNTER_BASE + 4 * k), data);
@@ -1236,6 +1240,53 @@ module rft_tb_top;
       end else if (data != model.counter(k))
         fail($sformatf("counter %0d is %0d, model %0d", k, data, model.counter(k)));
     end
+  endtask
+
+  // Counters 33, 35, 36 and 38 depend on timing, but these relations hold whatever it is
+  task automatic check_counter_relations();
+    bit [31:0] jobs;
+    bit [31:0] made;
+    bit [31:0] dropped;
+    bit [31:0] notified;
+    bit [31:0] uncorrected;
+    bit [31:0] version_sum;
+    bit [31:0] numbers[bit [31:0]];
+    reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_JOB), jobs);
+    reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_DECISION), made);
+    reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_DECISION_DROPPED), dropped);
+    reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_NOTIFICATION), notified);
+    reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_ECC_UNCORRECTED), uncorrected);
+
+    // Every notification beat is counted once it is sent
+    if (notified != 32'(notify_beats))
+      fail($sformatf("notification counter %0d, %0d notification beats sent", notified, notify_beats
+           ));
+    if (notified > jobs) fail($sformatf("%0d notifications from %0d jobs", notified, jobs));
+
+    // Decisions are numbered from 0 as they are made, dropped ones included
+    if (made > 2 * jobs) fail($sformatf("%0d decisions from %0d jobs", made, jobs));
+    if (64'(decisions.size()) + 64'(dropped) > 64'(made))
+      fail($sformatf("%0d decision beats and %0d dropped, %0d made", decisions.size(), dropped, made
+           ));
+    foreach (decisions[i]) begin
+      if (decisions[i].number >= made)
+        fail($sformatf("decision number %0d with %0d made", decisions[i].number, made));
+      if (numbers.exists(decisions[i].number))
+        fail($sformatf("decision number %0d sent twice", decisions[i].number));
+      numbers[decisions[i].number] = 1;
+    end
+
+    // Every job adds one to its spread's version unless an uncorrectable error kills it
+    version_sum = 0;
+    for (int s = 0; s < RFT_SPREADS_MAX; s++) begin
+      rft_ladder_rsp_t rsp;
+      read_ladder(s, RFT_KIND_IN_BID, rsp);
+      version_sum += 32'(rsp.version);
+    end
+    if (uncorrected == 0 && version_sum[RFT_VERSION_W-1:0] != jobs[RFT_VERSION_W-1:0])
+      fail($sformatf("versions add up to %0d after %0d jobs", version_sum, jobs));
+    if (uncorrected != 0 && jobs < 32'(1 << RFT_VERSION_W) && version_sum > jobs)
+      fail($sformatf("versions add up to %0d after %0d jobs", version_sum, jobs));
   endtask
 
   // A retract that no presented decision needs may be left out while an older retract of its
