@@ -938,6 +938,13 @@ The value 4 (binary 100) is reserved and acts as -4.
    * - 39
      - good snapshot frames dropped because the snapshot buffer had no room
 
+A message whose frame ends bad while the message still waits in its line queue,
+as it does during a rollback, is dropped before it is classified. Counters 12,
+13 and 14 therefore depend on how long rollbacks take. When the other line's
+copy of such a message arrives later, it is applied instead of being shadowed
+and then redone, so applies less shadows and duplicates comes out the same
+either way.
+
 Where requests meet
 -------------------
 
