@@ -1618,6 +1618,7 @@ module rft_tb_top;
   `include "rft_tb_tests.svh"
   `include "rft_tb_ratio_tests.svh"
   `include "rft_tb_recovery_tests.svh"
+  `include "rft_tb_probe_tests.svh"
   `include "rft_tb_cover.svh"
 
   initial begin
@@ -1645,6 +1646,7 @@ module rft_tb_top;
     begin
       bit handled;
       run_ratio_test(test_name, handled);
+      if (!handled) run_probe_test(test_name, handled);
       if (!handled) run_test(test_name);
     end
     $write("WORST %s seed=%0d build=%s first_decision=%0d decision=%0d (%0d measured) ", test_name,
