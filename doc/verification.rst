@@ -230,6 +230,29 @@ Ten arms in ``rft_csr`` can never be taken in either build, because they
 guard an index past the build's number of channels, instruments or spreads
 and the shipped builds have the full numbers. They are not excluded yet.
 
+Three of the four bins that the earlier runs missed now have directed tests.
+``window_drop`` fills the reorder windows of two channels with ahead
+messages up to E + 135, so the eight past E + 127 are dropped on each.
+``rollback_chain_a`` and ``rollback_chain_b`` stop the classifier for about
+1,200 cycles. A frame that holds the second journal entry ends bad and its
+rollback walks 251 entries. The held-back messages then refill the journal
+behind an open frame on the other line, which is treated as bad when the
+journal is full, and that rollback walks all 256 entries. Meanwhile the named
+line queues copies of applied messages at line rate, and 156 of them are lost
+in the calendar build. A lost copy is counted as an overflow instead of a
+duplicate, so the testbench compares the sum of counters 13, 14, 18 and 19
+with the model.
+
+A snapshot frame dropped for lack of room (counter 39) has not been reached.
+The same tests send snapshots throughout, and two accepted snapshots wait for
+their book slot while windows drain (about 90 and 120 cycles), but the buffer
+of 256 did not fill. One rollback stops the snapshot decisions for at most
+about 520 cycles, in which the line delivers about 130 messages, and two
+rollbacks in a row leave a gap of about 130 cycles in which the buffer
+drains. A dropped frame is counted in 39 instead of by its snapshots'
+outcome, so the testbench compares counters 29 and 39 as a sum, which holds
+for the ignored snapshots that these tests send.
+
 .. list-table:: Cover point holes
    :header-rows: 1
 
@@ -483,6 +506,16 @@ table exists. The test of each row was then chosen by reading the line. A row
 leaves the table only if its fault does not build or its line is gone, and a
 later draw only adds rows.
 
+Rows are added with ``scripts/mutants_draw.py --append N --seed S``, which
+leaves every row of the table as it is. It lists the candidates of the current
+RTL the same way, drops the lines that the table already holds and shuffles
+the rest with ``shuf``, reading a byte stream made from the seed. Units below
+their share of a class are served first, the classes are kept at 15 and 15,
+and the new rows continue the numbering. The draw refuses to run while
+``rtl/`` has changes that are not committed, and it writes a comment line into
+the table with its commit and seed. The runner follows those rows from that
+commit.
+
 ``make mutants`` runs ``scripts/mutants_run.sh``. It copies ``rtl/`` and ``dv/``
 once, builds the unchanged copy and runs every test that the table names, and
 for each row copies that snapshot to ``build/mutants/<id>/``, finds the line,
@@ -494,7 +527,7 @@ also counts against it. Rows and the unchanged builds share one slot per core, e
 job, but no more slots than one per 3 GB of memory, because a top-level build
 peaks near 2.5 GB (``MUTANT_JOBS`` overrides the count).
 
-The line numbers are those of the commit named in the table. When a line no
+The line numbers are those of the commit named in the table for the row. When a line no
 longer holds its old text, the script follows it through a diff against that
 commit, and failing that takes the nearest copy of the old text within 200
 lines. A row whose old text is gone is reported as ``line gone``, and one with
@@ -670,6 +703,42 @@ it has since left the table.
      - invert condition
      - tb startup 1
      - killed (cycle watchdog)
+   * - m31
+     - book
+     - ``rft_book_errors.sv:104``
+     - ne to eq
+     - unit/book ecc
+     - killed (check failed)
+   * - m32
+     - book
+     - ``rft_book_journal.sv:370``
+     - and to or
+     - unit/book journal
+     - killed (assertion)
+   * - m33
+     - csr
+     - ``rft_csr.sv:279``
+     - fill flip
+     - tb startup 1
+     - killed (check failed)
+   * - m34
+     - recov
+     - ``rft_recov_window.sv:244``
+     - index off by one
+     - tb ab_dup 1
+     - killed (check failed)
+   * - m35
+     - dec
+     - ``rft_dec_queue.sv:71``
+     - fill flip
+     - tb startup 1
+     - killed (check failed)
+   * - m36
+     - syst
+     - ``rft_syst.sv:363``
+     - index off by one
+     - unit/syst ratio_random_books_1
+     - killed (check failed)
 
 The waiver of m06 holds because the drag of F and R behind C acts only when
 they trail C by more than 2^30 sequences, which no simulation can reach.
@@ -680,8 +749,14 @@ The RTL changes that followed rewrote four of the drawn lines, so rows m05
 table. So have m22 (``rft_syst_sched.sv:246``), because the scheduler now
 keeps each channel's event state from before every apply instead of the end
 flags, and m29 (``rft_csr.sv:242``), because the register read path is now
-split into banks. The table holds 24 rows, and no rows have been drawn to
-replace them.
+split into banks. Rows m31 to m36 were then drawn with seed 1 at commit
+0571a8d, which brings the table back to 30 rows. They have been run on their
+own with ``scripts/mutants_run.sh``, not yet in a full run of ``make
+mutants``, and all six were killed. m36 first named the calendar array test,
+which it survived, because the line only matters for a leg with a negative
+ratio in the ratio build. Its test is now the ratio array test, which kills
+it. The m34 copy was built by the runner, and its test was run by hand with
+the runner's command after the runner had been stopped to save memory.
 
 The tests added for the survivors all pass on the unchanged design.
 
