@@ -753,9 +753,7 @@ split into banks. Rows m31 to m36 were then drawn with seed 1 at commit
 0571a8d, which brings the table back to 30 rows. They have been run on their
 own with ``scripts/mutants_run.sh``, not yet in a full run of ``make
 mutants``, and all six were killed. m36 first named the calendar array test,
-which it survived, because the line only matters for a leg with a negative
-ratio in the ratio build. Its test is now the ratio array test, which kills
-it. The m34 copy was built by the runner, and its test was run by hand with
+which it survived, and its test is now the ratio array test, which kills it. The m34 copy was built by the runner, and its test was run by hand with
 the runner's command after the runner had been stopped to save memory.
 
 The tests added for the survivors all pass on the unchanged design.
