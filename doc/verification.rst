@@ -239,7 +239,7 @@ rollback walks 251 entries. The held-back messages then refill the journal
 behind an open frame on the other line, which is treated as bad when the
 journal is full, and that rollback walks all 256 entries. Meanwhile the named
 line queues copies of applied messages at line rate, and 156 of them are lost
-in the calendar build. A lost copy is counted as an overflow instead of a
+in each build. A lost copy is counted as an overflow instead of a
 duplicate, so the testbench compares the sum of counters 13, 14, 18 and 19
 with the model.
 
