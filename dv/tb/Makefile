@@ -10,7 +10,7 @@ VERILATOR ?= verilator
 FILELIST ?= rtl/rft_calendar.f
 RTL_LINES := $(shell cat $(if $(filter /%,$(FILELIST)),$(FILELIST),$(ROOT)/$(FILELIST)))
 RTL_DEFINES := $(filter +define+%,$(RTL_LINES))
-RTL_FILES := $(addprefix $(ROOT)/,$(filter-out +%,$(RTL_LINES)))
+RTL_FILES := $(foreach file,$(filter-out +%,$(RTL_LINES)),$(if $(filter /%,$(file)),$(file),$(ROOT)/$(file)))
 TB_FILES := $(ROOT)/dv/tb/rft_tb_pkg.sv $(ROOT)/dv/tb/rft_tb_top.sv
 SIM := $(BUILD)/obj/Vrft_tb_top
 

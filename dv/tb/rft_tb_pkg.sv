@@ -272,6 +272,7 @@ package rft_tb_pkg;
     int inst_channel[RFT_INSTRUMENTS_MAX];
     gen_side_t gen_book[USED_INSTRUMENTS][2];
     bit [31:0] next_seq[RFT_CHANNELS_MAX];
+    int levels = RFT_LEVELS_MAX;
     int errors = 0;
     string first_error = "";
 
@@ -317,6 +318,9 @@ package rft_tb_pkg;
 
     function void gen_fill(int instrument, int bid_count, int ask_count);
       int price;
+      // Builds with fewer levels get books that fit them
+      if (bid_count > levels) bid_count = levels;
+      if (ask_count > levels) ask_count = levels;
       price = leg_base(instrument) - 1;
       gen_book[instrument][0].count = bid_count;
       for (int k = 0; k < 10; k++) begin
@@ -399,13 +403,13 @@ package rft_tb_pkg;
           if (k > side.count || msg.quantity == 0) return 0;
           if (k > 0 && !(bid ? price < side.price[k-1] : price > side.price[k-1])) return 0;
           if (k < side.count && !(bid ? price > side.price[k] : price < side.price[k])) return 0;
-          for (int j = 9; j > k; j--) begin
+          for (int j = levels - 1; j > k; j--) begin
             side.price[j] = side.price[j-1];
             side.quantity[j] = side.quantity[j-1];
           end
           side.price[k] = price;
           side.quantity[k] = int'(msg.quantity);
-          if (side.count < 10) side.count++;
+          if (side.count < levels) side.count++;
         end
         RFT_OP_CHANGE: begin
           if (k >= side.count || msg.quantity == 0) return 0;
@@ -417,11 +421,11 @@ package rft_tb_pkg;
         end
         RFT_OP_DELETE: begin
           if (k >= side.count) return 0;
-          for (int j = k; j < 9; j++) begin
+          for (int j = k; j < levels - 1; j++) begin
             side.price[j] = side.price[j+1];
             side.quantity[j] = side.quantity[j+1];
           end
-          side.quantity[9] = 0;
+          side.quantity[levels-1] = 0;
           side.count--;
         end
         default: return 0;
@@ -444,7 +448,7 @@ package rft_tb_pkg;
         side = gen_book[instrument][side_bit];
         step = side_bit ? 1 : -1;
         choice = urand(0, 9);
-        if (side.count == 0 || (choice < 4 && side.count < 10)) begin
+        if (side.count == 0 || (choice < 4 && side.count < levels)) begin
           k = urand(0, side.count);
           if (k == 0)
             price = (side.count == 0) ? leg_base(instrument) - step : side.price[0] - step;

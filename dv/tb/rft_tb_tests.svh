@@ -837,6 +837,9 @@ endtask
 
 // Book RAM bit flips. Copy 0 is the master, copies 1 to 3 are the mirrors of job slots 0 to 2.
 task automatic flip_book(int copy, bit side, int instrument, int position);
+`ifdef RFT_TB_NETLIST
+  fail("book bit flips need the RTL book, not a netlist");
+`else
   case (2 * copy + int'(side))
     0: u_dut.u_book.g_copy[0].u_copy.u_bid.flip(instrument, position);
     1: u_dut.u_book.g_copy[0].u_copy.u_ask.flip(instrument, position);
@@ -847,6 +850,7 @@ task automatic flip_book(int copy, bit side, int instrument, int position);
     6: u_dut.u_book.g_copy[3].u_copy.u_bid.flip(instrument, position);
     default: u_dut.u_book.g_copy[3].u_copy.u_ask.flip(instrument, position);
   endcase
+`endif
   if (verbose)
     $display(
         "[%0d] flip copy %0d side %0d instrument %0d bit %0d", now, copy, side, instrument, position

@@ -5,7 +5,11 @@ module rft_tb_top;
   import rft_tb_pkg::*;
   import rft_model_pkg::*;
 
+`ifdef RFT_TB_CFG
+  localparam rft_cfg_t CFG = `RFT_TB_CFG;
+`else
   localparam rft_cfg_t CFG = RFT_CFG_DEFAULT;
+`endif
   localparam int DECISION_BOUND = CFG.ratio_build ? 24 : 20;
   localparam int LADDER_BOUND = 48;
   localparam int RETRACT_BOUND = 4;
@@ -62,9 +66,14 @@ module rft_tb_top;
   logic rvalid;
   logic rready;
 
+  // A synthesized netlist has its configuration built in and no CFG parameter
+`ifdef RFT_TB_NETLIST
+  rft_top u_dut (
+`else
   rft_top #(
       .CFG(CFG)
   ) u_dut (
+`endif
       .clk(clk),
       .rst_n(rst_n),
       .s_axis_a_tdata(line_data[0]),
@@ -1566,7 +1575,9 @@ module rft_tb_top;
   `include "rft_tb_tests.svh"
   `include "rft_tb_ratio_tests.svh"
   `include "rft_tb_recovery_tests.svh"
+`ifndef RFT_TB_NETLIST
   `include "rft_tb_cover.svh"
+`endif
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "startup";
@@ -1579,6 +1590,7 @@ module rft_tb_top;
     verbose = $test$plusargs("VERBOSE");
     model = new(CFG);
     stim = new;
+    stim.levels = int'(CFG.levels);
     for (int l = 0; l < LINES; l++) line_cur[l] = idle_beat();
     awvalid = 0;
     wvalid  = 0;
