@@ -8,7 +8,7 @@ YOSYS      ?= yosys
 
 export BUILD JOBS
 
-.PHONY: all lint test elab coverage model synth pnr pnr-place mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test elab coverage model synth pnr pnr-place mutants netlist clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -53,6 +53,12 @@ pnr-place:
 
 pnr:
 	status=0; for unit in $(PNR_ROUTE_UNITS); do scripts/pnr.sh $$unit finish || status=1; done; exit $$status
+
+# Whole-block netlist at a reduced configuration: the flow's synthesis, then one top-level test in
+# Verilator and the reset from unknown state in Icarus
+netlist:
+	dv/netlist/synth_top.sh
+	status=0; dv/netlist/run_top.sh || status=1; dv/netlist/run_top_x.sh || status=1; exit $$status
 
 # SymbiYosys proofs at small size, and the same properties bound into the unit testbenches
 .PHONY: formal

@@ -610,8 +610,68 @@ other unit is run at the full size of the calendar build.
 Gate-level test
 ~~~~~~~~~~~~~~~
 
-The netlist test is unit level, because no netlist of the whole block is
-built. ``dv/netlist/run_rx.sh`` takes the synthesized ``rft_rx`` netlist of a
+The whole block is tested as a netlist at a reduced configuration, because
+at full size it is about 700,000 cells, which is too large to simulate on our
+machines. ``dv/netlist/synth_top.sh`` runs the flow's own synthesis step on
+``rft_top`` with ``syn/config.mk`` and the RAMs on the register-file macros,
+and passes the configuration of ``dv/netlist/top_cfg.txt`` as ``CFG``:
+
+.. list-table:: Netlist configuration
+   :header-rows: 1
+
+   * - field
+     - full size
+     - netlist
+   * - instruments
+     - 256
+     - 16
+   * - levels
+     - 10
+     - 4
+   * - spreads
+     - 64
+     - 8
+   * - journal, pool, window, staging
+     - 256, 1024, 128, 64
+     - 64, 128, 32, 16
+   * - line queue
+     - 256
+     - 64
+
+Channels, legs, book copies, the decision queue and the tag and sequence
+widths stay at their full size. The testbench uses 16 instruments and 8
+spreads, so every instrument and spread it configures is still there.
+
+``make netlist`` synthesizes the netlist and runs two checks on it:
+
+.. list-table:: Netlist checks
+   :header-rows: 1
+
+   * - script
+     - simulator
+     - what must hold
+   * - ``dv/netlist/run_top.sh``
+     - Verilator
+     - ``startup`` of the top-level testbench passes against the reference
+       model built for the same configuration
+   * - ``dv/netlist/run_top_x.sh``
+     - Icarus
+     - starting with every register unknown, at least one control output is
+       unknown in the first four clocks without reset, and after reset each
+       of the 12 control outputs is 0 or 1 in each of 400 idle cycles
+
+Both checks simulate the netlist with the platform's ASAP7 cell models and
+the register-file models of ``syn/macros``. The testbench takes the netlist
+through two defines. ``RFT_TB_CFG`` sets its configuration, and
+``RFT_TB_NETLIST`` instantiates ``rft_top`` without a parameter and leaves out
+the cover points and the book bit flips, which reach into the RTL hierarchy.
+A test that flips book bits fails in the netlist build. The stimulus
+generator keeps its books within the configured number of levels, which
+changes nothing at ten levels.
+
+``book_ops`` does not fit the netlist configuration, because it writes all
+ten levels of a book. The unit test of ``rft_rx`` is kept as well.
+``dv/netlist/run_rx.sh`` takes the synthesized ``rft_rx`` netlist of a
 layout run and simulates it in Icarus with the ASAP7 cell models, starting
 with every register unknown. After reset every control output must be known,
 and twelve frames from ``dv/netlist/rx_frames.py`` must come out as the 34

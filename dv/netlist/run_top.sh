@@ -1,0 +1,48 @@
+#!/usr/bin/env bash
+# Top-level test of dv/tb against the rft_top netlist of synth_top.sh, in Verilator
+set -euo pipefail
+root=$(cd "$(dirname "$0")/../.." && pwd)
+build=${BUILD:-$root/build}
+netlist=${RFT_NETLIST:-$build/netlist/top/flow/results/asap7/rft_top/base/1_2_yosys.v}
+cells=${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts}/platforms/asap7/verilog/stdcell
+work=$build/netlist/top/test
+tests=${RFT_NETLIST_TESTS:-startup 1}
+mkdir -p "$work"
+
+if [ ! -f "$netlist" ]; then
+  echo "FAIL no netlist at $netlist"
+  exit 1
+fi
+cfg=$(grep -v '^#' "$root/dv/netlist/top_cfg.txt" | tr -d ' \n')
+
+# Testbench build with the netlist in place of the RTL
+{
+  echo "\`define RFT_TB_NETLIST"
+  echo "\`define RFT_TB_CFG $cfg"
+} > "$work/rft_tb_netlist.svh"
+printf '%s\n' "$work/rft_tb_netlist.svh" "$root/rtl/rft_pkg.sv" "$netlist" "$cells"/*RVT*.v "$cells/empty.v" \
+  "$root"/syn/macros/*.v > "$work/netlist.f"
+printf '%s\n' "$tests" > "$work/tests.list"
+if ! /usr/bin/time -f "peak_kb %M seconds %e" -o "$work/build.time" make -C "$root/dv/tb" build \
+  BUILD="$work/tb" FILELIST="$work/netlist.f" JOBS="${JOBS:-2}" > "$work/build.out" 2>&1; then
+  echo "FAIL testbench build; see $work/build.out and $work/tb/build.log"
+  exit 1
+fi
+echo "build $(cat "$work/build.time")"
+
+# Tests
+if ! /usr/bin/time -f "peak_kb %M seconds %e" -o "$work/run.time" make -C "$root/dv/tb" run \
+  BUILD="$work/tb" FILELIST="$work/netlist.f" LIST="$work/tests.list" > "$work/run.out" 2>&1; then
+  grep -E '^(PASS|FAIL)' "$work/run.out" || tail -5 "$work/run.out"
+  echo "FAIL rft_top netlist test; see $work/run.out"
+  exit 1
+fi
+grep -E '^(PASS|WORST)' "$work/run.out"
+echo "run $(cat "$work/run.time")"
+count=$(grep -c '^PASS' "$work/run.out" || true)
+expected=$(grep -cv -e '^#' -e '^$' "$work/tests.list" || true)
+if [ "$count" -ne "$expected" ] || [ "$count" -eq 0 ]; then
+  echo "FAIL $count of $expected netlist tests passed"
+  exit 1
+fi
+echo "PASS rft_top netlist: $count tests"
