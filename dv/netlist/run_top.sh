@@ -23,8 +23,10 @@ cfg=$(grep -v '^#' "$root/dv/netlist/top_cfg.txt" | tr -d ' \n')
 printf '%s\n' "$work/rft_tb_netlist.svh" "$root/rtl/rft_pkg.sv" "$netlist" "$cells"/*RVT*.v "$cells/empty.v" \
   "$root"/syn/macros/*.v > "$work/netlist.f"
 printf '%s\n' "$tests" > "$work/tests.list"
+# The netlist model is compiled without optimisation, because at -O1 its C++ takes far longer
+# to build than the test takes to run
 if ! /usr/bin/time -f "peak_kb %M seconds %e" -o "$work/build.time" make -C "$root/dv/tb" build \
-  BUILD="$work/tb" FILELIST="$work/netlist.f" JOBS="${JOBS:-2}" > "$work/build.out" 2>&1; then
+  BUILD="$work/tb" FILELIST="$work/netlist.f" JOBS="${JOBS:-2}" CXX_OPT=-O0 > "$work/build.out" 2>&1; then
   echo "FAIL testbench build; see $work/build.out and $work/tb/build.log"
   exit 1
 fi
@@ -32,7 +34,7 @@ echo "build $(cat "$work/build.time")"
 
 # Tests
 if ! /usr/bin/time -f "peak_kb %M seconds %e" -o "$work/run.time" make -C "$root/dv/tb" run \
-  BUILD="$work/tb" FILELIST="$work/netlist.f" LIST="$work/tests.list" > "$work/run.out" 2>&1; then
+  BUILD="$work/tb" FILELIST="$work/netlist.f" CXX_OPT=-O0 LIST="$work/tests.list" > "$work/run.out" 2>&1; then
   grep -E '^(PASS|FAIL)' "$work/run.out" || tail -5 "$work/run.out"
   echo "FAIL rft_top netlist test; see $work/run.out"
   exit 1

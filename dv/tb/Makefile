@@ -14,7 +14,8 @@ RTL_FILES := $(foreach file,$(filter-out +%,$(RTL_LINES)),$(if $(filter /%,$(fil
 TB_FILES := $(ROOT)/dv/tb/rft_tb_pkg.sv $(ROOT)/dv/tb/rft_tb_top.sv
 SIM := $(BUILD)/obj/Vrft_tb_top
 
-VERILATOR_FLAGS := -MAKEFLAGS OPT_FAST=-O1 --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+CXX_OPT ?= -O1
+VERILATOR_FLAGS := -MAKEFLAGS OPT_FAST=$(CXX_OPT) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --top-module rft_tb_top --timescale 1ns/1ps \
   -j $(JOBS) --build-jobs $(JOBS) -Mdir $(BUILD)/obj +incdir+$(ROOT)/dv/tb
 
