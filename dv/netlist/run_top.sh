@@ -16,12 +16,18 @@ fi
 cfg=$(grep -v '^#' "$root/dv/netlist/top_cfg.txt" | tr -d ' \n')
 
 # Testbench build with the netlist in place of the RTL
+# Files are replaced only when they change, so that a second run reuses the build
+update() {
+  if ! cmp -s "$1.new" "$1"; then mv "$1.new" "$1"; else rm "$1.new"; fi
+}
 {
   echo "\`define RFT_TB_NETLIST"
   echo "\`define RFT_TB_CFG $cfg"
-} > "$work/rft_tb_netlist.svh"
+} > "$work/rft_tb_netlist.svh.new"
+update "$work/rft_tb_netlist.svh"
 printf '%s\n' "$work/rft_tb_netlist.svh" "$root/rtl/rft_pkg.sv" "$netlist" "$cells"/*RVT*.v "$cells/empty.v" \
-  "$root"/syn/macros/*.v > "$work/netlist.f"
+  "$root"/syn/macros/*.v > "$work/netlist.f.new"
+update "$work/netlist.f"
 printf '%s\n' "$tests" > "$work/tests.list"
 # The netlist model is compiled without optimisation, because at -O1 its C++ takes far longer
 # to build than the test takes to run
