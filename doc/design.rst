@@ -166,6 +166,16 @@ because an operation reads the master three cycles before the previous
 operations on the same row have written it. Every read is compared with every
 write still in flight and the youngest match wins.
 
+We split the forwarding over two stages so that the loop from one operation
+to the next on the same row fits in a cycle. In stage 1 the read is compared
+with the two older writes (the one in stage 3 and the one written in the
+cycle before), and the winner is registered in place of the master row.
+Stage 2 then forwards only from the operation one step ahead of it. That
+operation's write enable comes late, so the operation and its integrity check
+run on both rows at once and the enable picks the outcome. The row passed to
+stage 3 always carries the operation's result on its side, and the write
+enables alone decide whether it lands in the copies or is forwarded.
+
 Unit signals
 ------------
 
@@ -250,8 +260,10 @@ both are high.
        and snapshot writes leave
    * - ``pool_push_valid``, ``pool_push``
      - a retired buffered entry for the replay pool
-   * - ``pool_push_now``, ``pool_push_now_instrument``
-     - an entry retires into the pool in this cycle and is pushed in the next
+   * - ``pool_closing``
+     - from ``rft_recov``: the pool walk of ``scan_instrument`` ends in this
+       cycle unless a push of that instrument arrives, so the journal retires
+       no entry of it
    * - ``scan_valid``, ``scan_instrument``, ``scan_seq``, ``scan_done``
      - the journal step of a replay, and its end once the instrument's last
        buffered entry is converted
@@ -444,14 +456,17 @@ An accepted snapshot is written to every book copy at once, and the job
 (instrument and S) goes into a replay queue as deep as the instrument count.
 A snapshot for an instrument whose replay is queued or running is ignored,
 so the queue can never fill. Replays run one at a time from the queue head.
-Each walks the instrument's pool list and then scans the journal, as
-described below. In the book a snapshot write takes a free slot ahead of a
+Each walks the instrument's pool list and then follows the instrument's
+chain in the journal, as described below. In the book a snapshot write takes a free slot ahead of a
 replay, so that a long replay never holds decisions back.
 
 A gap expiry on the channel or a stale request for the instrument cancels a
 replay. The running one is abandoned at once. A queued one is marked and
 dropped when it reaches the head, and until then a new snapshot for that
-instrument waits, so that the queue never holds two jobs for it.
+instrument waits, so that the queue never holds two jobs for it. The journal
+sees the cancel one cycle later, because ``scan_valid`` comes straight from
+the replay state register. A ``scan_done`` in that cycle finds the replay
+gone and is ignored, so the instrument stays stale.
 
 The pool also sweeps its ring at one slot per cycle, reading a second copy
 of the owner RAM. An entry that has fallen more than 2^30 behind its
@@ -484,42 +499,54 @@ Replay into the journal
 -----------------------
 
 When the pool walk of a replay has finished, ``rft_recov`` asks the book to
-scan the journal (``scan_valid`` with the instrument and S). The journal reads
-one entry per cycle from its oldest entry to its newest written one. The scan
-shares the entry RAM's read port with the retirement prefetch and takes it
-first. Each buffered entry of the instrument above S is held and enters the
-update pipeline as a replay in a free slot. Its outcome comes back from stage
-3. An entry that applied is marked converted, and the word that it overwrote
-goes into a RAM of its own, so that an undo can restore it. An entry that
-failed the integrity check is marked failed. The marks are flops per journal
-index and are cleared when the slot is written again. A converted entry reads
-as applied for the undo, the snapshot refusal and retirement, and it retires
-as final, never into the pool.
+scan the journal (``scan_valid`` with the instrument and S). Every buffered
+entry is linked into a chain of its instrument as it is written. The chain
+has a head, a tail and a valid flag per instrument, and every journal index
+keeps the index of the next entry in flops and that of the previous one in a
+small RAM. The scan follows the instrument's chain from its head at one entry
+per cycle, so it reads only the instrument's own buffered entries, oldest
+first. It shares the entry RAM's read port with the retirement prefetch and
+takes it first. Each buffered entry above S is held and enters the update
+pipeline as a replay in a free slot. Its outcome comes back from stage 3. An
+entry that applied is marked converted, and the word that it overwrote goes
+into a RAM of its own, so that an undo can restore it. An entry that failed
+the integrity check is marked failed. The marks are flops per journal index
+and are cleared when the slot is written again. A converted entry reads as
+applied for the undo, the snapshot refusal and retirement, and it retires as
+final, never into the pool.
+
+Entries leave a chain only at its two ends, so a chain always runs in
+journal order. Retirement takes the instrument's oldest entry off the head,
+and the back walk of a rollback takes the newest off the tail and makes the
+stored previous entry the tail again. A converted entry stays in its chain
+until it retires, and a later scan passes over it.
 
 Three orderings need care.
 
-* The pool walk does not finish in a cycle in which the journal retires an
-  entry of the same instrument into the pool (``pool_push_now``), because that
-  entry reaches the pool one cycle later. From the first scan cycle on, the
-  head never retires an entry that the scan has not passed or whose
-  conversion is still in the pipeline. Retirement only waits while the scan
-  waits for a book slot.
-* The scan finishes once it has passed every written entry, with no
+* The pool walk ends one cycle after it first finds the instrument's list
+  empty. In that cycle ``rft_recov`` raises ``pool_closing`` and the journal
+  retires no entry of the instrument, while an entry that retired into the
+  pool in the cycle before arrives as a push and keeps the walk going. From
+  the first scan cycle on, the head never retires an entry of the chain that
+  the scan has not finished with or whose conversion is still in the
+  pipeline. Retirement only waits while the scan waits for a book slot.
+* The scan finishes once it has passed the tail of the chain, with no
   conversion in flight and no apply of the instrument on its way to the
-  journal. In that cycle and the next the book already treats the instrument
-  as valid at its entry stage, so that a live apply entering then is applied
-  and not buffered behind the replay. ``rft_recov`` clears the stale bit on
-  ``scan_done``.
+  journal. In that cycle and the next the book already treats the
+  instrument as valid at its entry stage, so that a live apply entering then
+  is applied and not buffered behind the replay. ``rft_recov`` clears the
+  stale bit on ``scan_done``.
 * The first conversion that fails stops the scan, and a conversion right
   behind it in the pipeline leaves its entry buffered and the book alone. The
   stale request of the failure then cancels the replay.
 
-The scan pauses while a rollback runs. If the walk starts at or before the
-oldest entry that the scan has not finished with, the scan resumes from the
-walk's first entry, because the forward walk writes that range again.
-Undoing a converted entry raises a stale request with the integrity cause,
-which cancels the replay (or makes the instrument stale again if the replay
-has ended) and raises F to C - 1.
+The scan pauses while a rollback runs. If every entry that the scan has
+finished with lies before the walk's first entry, the scan goes on behind
+the last of them once the forward walk has linked the redone entries again.
+Otherwise it starts over from the chain head and passes over the entries
+that it converted before. Undoing a converted entry raises a stale request
+with the integrity cause, which cancels the replay (or makes the instrument
+stale again if the replay has ended) and raises F to C - 1.
 
 For example, with X stale and its entries 10 to 12 buffered in an open frame,
 a snapshot with S = 10 replays nothing from the pool. The scan then converts
@@ -548,20 +575,26 @@ Physical design
 ---------------
 
 The layout runs unit by unit, because the whole block is several times
-larger than the flow can place and route in an hour. Each unit is the
+larger than the flow can place and route on one machine. Each unit is the
 top of its own OpenROAD-flow-scripts run on ASAP7 (``syn/config.mk``) with
 one clock of 2560 ps and the constraints of ``syn/rft.sdc``. A quarter of the
 period is assumed outside every unit port, as maximum input and output
-delay, and the minimum delays are zero. Setup is checked at the slow corner
-(WC) and hold at both corners.
+delay, and the minimum delays are zero. After placement setup is judged at the
+slow corner (WC, SS at 0.63 V and 100 C). After routing setup and hold are both
+checked at WC and at the fast corner (BC, FF at 0.77 V and 25 C), and hold is
+repaired by the flow after clock tree synthesis.
 
 ``scripts/pnr.sh UNIT place`` stops after global placement, fanout repair
-(``repair_design``), detailed placement and ``repair_timing``, which is the
-point where the unit timing is judged (``make pnr-place`` runs every unit).
-``scripts/pnr.sh UNIT finish`` continues through clock tree synthesis and
-routing (``make pnr``). Both write a summary with the worst slack, the start
-and end of the worst path and its logic depth, and fail when a report or a
-figure is missing.
+(``repair_design``), detailed placement and ``repair_timing``
+(``make pnr-place`` runs every unit of ``PNR_UNITS``).
+``scripts/pnr.sh UNIT finish`` continues through clock tree synthesis,
+global and detailed routing and the final reports, and ``make pnr`` runs it
+for every unit of ``PNR_ROUTE_UNITS`` in the Makefile. Both write a summary
+with the cell and macro counts, the worst setup and hold slack per corner,
+the start and end of each worst path and its logic depth. A routed run also
+counts the nets without wires and the violations in the router's DRC report.
+The script fails on a missing report or figure, on any negative slack, and
+after routing on any unrouted net or DRC violation.
 
 Every unit has the whole register block on its ports, which is more than
 13,000 pins. The die is therefore sized for its pins as well as its cells,
@@ -593,7 +626,11 @@ read port:
 
 Banks are selected by the high address bits and the bank of a read is kept
 for the cycle after, and columns are padded to the macro width. The write
-mask is tied high. The simulation models of the three macros are in
+mask follows the bank write enable. A mask tied high would cost one tie cell
+per mask pin (64 per macro) after the flow's tie fanout repair. In ``rft_dec``
+64 of the 66 cells that detailed placement could not legalize (DPL-0036) were
+the mask tie cells of one ladder macro, left on the macro's pin edge next to
+the top of the core. The simulation models of the three macros are in
 ``syn/macros``. Like the behavioural wrapper they hold the read data while
 the read enable is low and return the old word when a read meets a write to
 the same address. ``dv/netlist/ram_check.sh`` compares the tiled wrapper
@@ -602,10 +639,67 @@ with the behavioural one in Icarus on eight shapes.
 Reduced configurations
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``rft_syst`` is placed with four levels instead of ten (``RFT_CFG_rft_syst``
-in ``syn/config.mk``). The cells, the merge and the walks keep their
-per-level logic, so only their number and the ladder width shrink. Every
-other unit is run at the full size of the calendar build.
+A unit that would pass about 40,000 cells is laid out at a smaller
+configuration, given as ``RFT_CFG_<unit>`` in ``syn/config.mk`` with its
+reason beside it. Only counts and depths shrink. Prices, quantities,
+sequences and tags keep their widths, so every kind of path of the full size
+is still in the unit. We size a configuration with the flow's synthesis step
+alone. Placement then adds one tie cell per reset flop (for the unused set
+pin), a buffer on every used port and the repair buffers, so the full-size
+``rft_csr`` grew from 97,714 cells after synthesis to 128,135 after
+placement.
+
+.. list-table:: Layout configuration per unit (cells after the flow's synthesis)
+   :header-rows: 1
+
+   * - unit
+     - configuration
+     - cells
+     - run by
+   * - ``rft_rx``
+     - full size
+     - 6,243
+     - ``make pnr``
+   * - ``rft_arb``
+     - 2 channels
+     - 29,941 (41,408 at full size)
+     - ``make pnr``
+   * - ``rft_csr``
+     - 16 instruments, 4 spreads
+     - 29,336 (97,714 at full size)
+     - ``make pnr-place``
+   * - ``rft_dec``
+     - full size
+     - 55,394 (51,210 with 16 spreads)
+     - ``make pnr-place``
+   * - ``rft_syst``
+     - 4 levels
+     - 86,302 (measured with 16 spreads)
+     - ``make pnr-place``
+   * - ``rft_book``
+     - full size
+     - 122,477 with 64 instruments, 4 levels and a 64-entry journal
+     - ``make pnr-place``
+   * - ``rft_recov``
+     - full size
+     - 69,615 with 64 instruments, 4 levels, journal 64, pool 256, window 64 and staging 32
+     - ``make pnr-place``
+
+``rft_dec``, ``rft_syst``, ``rft_book`` and ``rft_recov`` have no
+configuration under the limit. Their rows and ladders are typed with
+``RFT_LEVELS_MAX`` levels whatever ``CFG.levels`` is, so fewer levels or
+spreads leave most of the flops in place. A smaller depth can even add cells,
+because a RAM of 4,096 bits or less moves from the macros into flops. For
+example ``rft_dec`` with 16 spreads keeps its leg prices (16 entries of 192
+bits) in 3,072 flops. These units are placed but not routed.
+
+``rft_csr`` is small in logic at 16 instruments and 4 spreads, but it drives
+the whole register block of more than 13,000 output bits at any
+configuration. At full size placement added 12,900 output buffers to it. In
+the reduced netlist 12,324 output bits are constants, each driven by its own
+buffer from one tie net, and the tie fanout repair gives every one of those
+buffers its own tie cell. It is therefore placed at the reduced size and not
+routed.
 
 Gate-level test
 ~~~~~~~~~~~~~~~
