@@ -735,8 +735,8 @@ and passes the configuration of ``dv/netlist/top_cfg.txt`` as ``CFG``:
 Channels, legs, book copies, the decision queue and the tag and sequence
 widths stay at their full size. The testbench uses 16 instruments and 8
 spreads, so every instrument and spread it configures is still there. At
-this configuration the netlist has 348,304 cells, 196 of them register-file
-macros, and its synthesis took 73 minutes on a loaded machine.
+this configuration the netlist has about 350,000 cells, 196 of them
+register-file macros, and its synthesis takes over an hour.
 
 ``make netlist`` synthesizes the netlist and runs two checks on it:
 
