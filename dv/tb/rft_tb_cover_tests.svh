@@ -66,7 +66,8 @@ function automatic rft_tb_frame filler_snapshot(int instrument, bit [31:0] seq);
   return book_snapshot(instrument, seq, book);
 endfunction
 
-// Debug trace of the counter pulses that these tests aim at
+// Debug trace of the counter pulses that these tests aim at, from the RTL's internal counters
+`ifndef RFT_TB_NETLIST
 always @(posedge clk)
   if (rst_n && verbose) begin
     if (cover_arb.overflow_a) $display("[%0d] TRACE overflow A", now);
@@ -76,6 +77,7 @@ always @(posedge clk)
     if (cover_book.journal_full) $display("[%0d] TRACE journal full", now);
     if (cover_recov.snap_applied) $display("[%0d] TRACE snapshot applied", now);
   end
+`endif
 
 // Messages that the held frames take out of sequence, sent again to close the gaps
 rft_msg_t held_back[4][$];
