@@ -548,7 +548,9 @@ The last full run (``make mutants`` on eight cores, 1,259 s) killed 23 faults,
 surviving, and m06 is waived. Line numbers below are those of the RTL that
 was run, which the runner found by following each row's old text from the
 commit named in the table. Row m29 was in that run and had lost its line, so
-it has since left the table.
+it has since left the table. Row m09 (killed in that run) left it too when
+``rft_book`` was split, because its line is gone, and rows m08, m10 and m11
+now name ``rft_book_update.sv``, where their lines went.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -594,12 +596,6 @@ it has since left the table.
      - ``rft_book.sv:235``
      - invert condition
      - unit/book ecc
-     - killed (check failed)
-   * - m09
-     - book
-     - ``rft_book.sv:435``
-     - index off by one
-     - unit/book random_seed1
      - killed (check failed)
    * - m10
      - book
