@@ -328,6 +328,37 @@ module rft_arb
     else a_older <= a_older_next;
   end
 
+  // Drain buffer
+  // Window entries wait here before they are classified, so drain_ready comes from a
+  // flop and the drain compare starts from a register instead of the unit port.
+  localparam int unsigned DRAIN_DEPTH = 2;
+
+  logic     drain_full;
+  logic     drain_empty;
+  logic     drain_pop;
+  rft_cls_t drain_entry;
+
+  assign drain_ready = !drain_full;
+
+  rft_fifo #(
+      .data_t(rft_cls_t),
+      .DEPTH (DRAIN_DEPTH)
+  ) u_drain (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(1'b0),
+      .push(drain_valid && drain_ready),
+      .push_data(drain),
+      .full(drain_full),
+      .pop(drain_pop),
+      .pop_data(drain_entry),
+      .empty(drain_empty),
+      // Full and empty are enough here
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
   // Sources, each classified in parallel against its own channel
   rft_cls_t [SOURCES-1:0] source;
   logic     [SOURCES-1:0] source_apply;
@@ -339,7 +370,7 @@ module rft_arb
   always_comb begin
     source = '0;
     source[SOURCE_REDO] = redo;
-    source[SOURCE_DRAIN] = drain;
+    source[SOURCE_DRAIN] = drain_entry;
     source[SOURCE_DRAIN].source = RFT_SRC_DRAIN;
     for (int unsigned line = 0; line < 2; line++) begin
       source[SOURCE_A+line].msg = head[line].msg.msg;
@@ -350,7 +381,7 @@ module rft_arb
     end
   end
 
-  // Redo and drain arrive in the cycle they are classified
+  // Redo and buffered drain entries are compared in the cycle they are picked
   always_comb begin
     for (int unsigned k = SOURCE_REDO; k <= SOURCE_DRAIN; k++) begin
       seq_t s;
@@ -422,7 +453,7 @@ module rft_arb
     pick = '0;
     if (redo_valid) pick[SOURCE_REDO] = 1'b1;
     else if (!rollback_active) begin
-      if (drain_valid) pick[SOURCE_DRAIN] = 1'b1;
+      if (!drain_empty) pick[SOURCE_DRAIN] = 1'b1;
       else if (!line_stall) begin
         if (a_first) pick[SOURCE_A] = 1'b1;
         else if (head_live[1]) pick[SOURCE_B] = 1'b1;
@@ -449,7 +480,7 @@ module rft_arb
   assign journal_wait = blocked;
   assign take = load && (pick != '0) && !blocked;
   assign redo_ready = load && pick[SOURCE_REDO];
-  assign drain_ready = load && pick[SOURCE_DRAIN] && !source_blocked[SOURCE_DRAIN];
+  assign drain_pop = load && pick[SOURCE_DRAIN] && !source_blocked[SOURCE_DRAIN];
 
   // A head killed by a verdict of this cycle is popped in the next, so that
   // the verdict compare stays off the head register enables. A marked head
@@ -570,7 +601,7 @@ module rft_arb
         cls_valid |-> cls.cls == RFT_CLS_APPLY || cls.cls == RFT_CLS_SHADOW;
   endproperty
   property redo_first;
-    @(posedge clk) disable iff (!rst_n) redo_valid |-> !drain_ready &&
+    @(posedge clk) disable iff (!rst_n) redo_valid |-> !drain_pop &&
         (!head_used[0] || head_dead[0]) && (!head_used[1] || head_dead[1]);
   endproperty
   // The flags of a head that may be picked give the class of a direct compare
