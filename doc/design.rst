@@ -321,24 +321,34 @@ after its issue. In the next cycle the candidates are numbered, buy first, and
 checked against the squash windows. When the decision queue is empty and
 nothing of higher priority waits, the first live candidate goes straight into
 the output register, so the beat is on ``m_axis_dec`` in cycle 14. Every
-other live candidate goes into the 16-entry decision queue, which counts
-decisions waiting in the output register as well and drops what does not fit.
+other live candidate goes into the 16-entry decision queue. Admission counts
+the live decisions in the queue and one waiting in the output register, and
+drops what does not fit.
 
 A bad end on line A or B opens that line's squash window with the frame's
 tag. While it is open, every candidate and queued decision whose tag for the
-line is the squash tag or a later one is killed. Queued decisions keep their
-place with a kill bit and are discarded when they reach the head of the queue.
-The window stays open for 16 cycles, which covers a job issued just before the
+line is the squash tag or a later one is killed. A killed queued decision no
+longer counts for admission in that cycle and gives up its slot at the next
+clock edge, wherever it sits in the queue. The window stays open for 16 cycles, which covers a job issued just before the
 bad end, and for as long as ``rollback_active`` is high. It takes effect in the
 cycle after the bad end, so that the end tag does not feed the queue
 admission. No decision can enter the output register in the bad-end cycle
 itself, because the retract has priority there, and a candidate of that cycle
 that enters the queue is killed one cycle later.
 
-The decision queue keeps its head and tail pointers as one-hot rings. Every
-slot is compared with the squash tags in parallel, and the head's data, tags
-and kill state are picked with the one-hot head pointer, so the squash compare
-no longer follows a 16-way select and no pointer bit drives every slot.
+The decision queue has no pointers. A new decision takes the lowest free
+slot, and an age matrix records for every pair of slots which one was pushed
+first, so a squash can free any slot without moving the others. The head is
+the slot in use with no older slot in use, and its data and tags are picked
+with that one-hot select. Every slot is compared with the squash tags in
+parallel. A head killed in the current cycle is reported dead and dropped,
+and the oldest remaining slot becomes the head in the next cycle.
+
+For example, take a stall with a live decision in the output register, two
+live ones in the queue and twelve of a bad frame behind them. The squash
+starts in the cycle after the bad end. From that cycle the twelve no longer
+count, so the next thirteen live decisions are admitted, and the good
+decisions still leave in the order in which they were made.
 
 Retracts
 ~~~~~~~~

@@ -640,8 +640,9 @@ retract's tag and whose number is at or after the retract's number (serially,
 modulo 2^32). Decisions with tag 0 for that line never depend on it.
 
 The output arbiter sends retracts first, then decisions, then notifications.
-The decision queue holds 16 decisions and drops a new one when full, which is
-counted. Each spread has at most one pending notification, which carries the
+At most 16 live decisions wait, counting one held in the output register, and
+a new decision that finds 16 waiting is dropped and counted. A squashed
+decision stops taking room in the cycle in which it is squashed. Each spread has at most one pending notification, which carries the
 latest version when it is sent.
 
 Retracts under back-pressure

@@ -204,6 +204,98 @@ task automatic test_retract_stall();
   check_all();
 endtask
 
+// Order entry stalls with a live decision in the output register and two in the queue. A
+// frame held open fills the queue behind them and then ends bad, so its decisions are
+// squashed where they sit. The rollback and the good copy on line B then make new live
+// decisions, and every one must be queued, because at most 16 live decisions wait.
+task automatic test_squash_room();
+  localparam int EVENTS = 3;
+  rft_tb_frame frame;
+  bit [31:0] stall_number;
+  bit [31:0] made;
+  bit [31:0] dropped;
+  bit [31:0] coalesced;
+  bit [63:0] expected[$];
+  int remaining[bit [63:0]];
+  int first_index;
+  int sent;
+  longint start;
+
+  configure(1);
+  reg_write(RFT_REG_DURATION_LIMIT, 1000);
+  enable_fillers();
+  disable_sell_thresholds();
+  start_books();
+  dec_backpressure = 100;
+  wait_cycles(2);
+  model_sync();
+  stall_number = model.decision_number;
+  first_index = decisions.size();
+
+  // Live event on both lines, a leg of three spreads
+  frame = stim.incr_frame(0);
+  frame.add(stim.op_msg(RFT_OP_CHANGE, 0, 0, 0, stim.gen_book[0][0].price[0], urand(5, 30), 1));
+  stim.queue_pair(frame);
+  wait_lines();
+  wait_cycles(60);
+
+  // Bad frame on line A, held open while its events fill the queue
+  frame = stim.incr_frame(0);
+  for (int e = 0; e < EVENTS; e++) begin
+    frame.add(stim.op_msg(RFT_OP_CHANGE, 0, 0, 0, stim.gen_book[0][0].price[0], 40 + 5 * e, 1));
+    frame.add(filler_msg(0, 0));
+  end
+  frame.add(filler_msg(0, 1));
+  void'(queue_bad_with_copy(0, frame, 0, 300, 40));
+  wait_lines();
+  wait_cycles(200);
+  if (decisions.size() != first_index)
+    fail($sformatf("%0d decisions left during the stall", decisions.size() - first_index));
+  dec_backpressure = 0;
+  wait_quiet();
+
+  // Every live decision of the model leaves, each once
+  live_model_decisions(stall_number, expected);
+  made = model.decision_number - stall_number;
+  if (made <= 16 || expected.size() > 16)
+    fail($sformatf(
+         "%0d decisions made and %0d live, the case needs more than 16 and at most 16",
+         made,
+         expected.size()
+         ));
+  foreach (expected[i])
+    remaining[expected[i]] = remaining.exists(expected[i]) ? remaining[expected[i]] + 1 : 1;
+  sent = 0;
+  for (int d = first_index; d < decisions.size(); d++) begin
+    bit [63:0] key;
+    if (decisions[d].cancelled) continue;
+    key = {
+      2'd1,
+      6'(decisions[d].spread),
+      decisions[d].direction,
+      decisions[d].price,
+      decisions[d].quantity
+    };
+    if (remaining.exists(key) && remaining[key] > 0) remaining[key]--;
+    else
+      fail($sformatf(
+           "decision %0d of spread %0d is not a live one", decisions[d].number, decisions[d].spread
+           ));
+    sent++;
+  end
+  foreach (remaining[key])
+    if (remaining[key] > 0)
+      fail($sformatf("live decision of spread %0d direction %0d lost", key[61:56], key[55]));
+
+  reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_DECISION_DROPPED), dropped);
+  reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_COALESCED), coalesced);
+  if (dropped != 0) fail($sformatf("%0d decisions dropped", dropped));
+  if (coalesced != 0) fail($sformatf("%0d jobs coalesced", coalesced));
+  $display("SQUASH %s seed=%0d: %0d decisions made, %0d live, %0d sent", test_name, seed, made,
+           expected.size(), sent);
+  check_all();
+endtask
+
 // A snapshot frame of one instrument from a given book
 function automatic rft_tb_frame book_snapshot(int instrument, bit [31:0] seq, gen_side_t book[2]);
   rft_tb_frame frame;
@@ -906,6 +998,7 @@ endtask
 task automatic run_recovery_test(string name);
   case (name)
     "retract_stall": test_retract_stall();
+    "squash_room": test_squash_room();
     "snap64": test_snap64();
     "snapshot_over_failed": test_snapshot_over_failed();
     "held_entry_replay": test_held_entry_replay();

@@ -138,7 +138,7 @@ module rft_dec
   decision_t                                                   queue_head_data;
   rft_tags_t                                                   queue_head_tags;
   logic                                                        queue_pop;
-  logic               [QUEUE_COUNT_W-1:0]                      queue_count;
+  logic               [QUEUE_COUNT_W-1:0]                      queue_live;
   logic               [       HELD_W-1:0]                      held_base;
   logic               [              1:0]                      admitted;
   logic                                                        bypass;
@@ -322,16 +322,15 @@ module rft_dec
     end
   end
 
-  // Decision admission. Decisions held counts the queue and a decision waiting in the
-  // output register, so that at most QUEUE_DEPTH decisions are ever waiting.
+  // Decision admission. Only live queue entries and a decision waiting in the output
+  // register count, so squashed entries never cost a live decision its place.
   assign out_free = !m_axis_tvalid || m_axis_tready;
   assign out_holds_decision = m_axis_tvalid && (out_beat == RFT_BEAT_DECISION);
   assign decision_avail = queue_head_valid ? !queue_head_dead : ordered_valid[0];
   assign take_decision = out_free && !(|retract_avail) && decision_avail;
   assign bypass = take_decision && !queue_head_valid;
   assign queue_pop = queue_head_valid && (queue_head_dead || take_decision);
-  assign held_base = HELD_W'(queue_count) - HELD_W'(queue_head_valid && queue_head_dead) +
-      HELD_W'(out_holds_decision && !m_axis_tready);
+  assign held_base = HELD_W'(queue_live) + HELD_W'(out_holds_decision && !m_axis_tready);
 
   always_comb begin
     logic [HELD_W-1:0] held;
@@ -370,7 +369,7 @@ module rft_dec
       .head_data(queue_head_data),
       .head_tags(queue_head_tags),
       .pop(queue_pop),
-      .count(queue_count)
+      .live_count(queue_live)
   );
 
   assign out_decision          = queue_head_valid ? queue_head_data : ordered[0];
@@ -561,7 +560,7 @@ module rft_dec
   endproperty
   property decisions_bounded;
     @(posedge clk) disable iff (!rst_n)
-        HELD_W'(queue_count) + HELD_W'(out_holds_decision) <= HELD_W'(QUEUE_DEPTH);
+        HELD_W'(queue_live) + HELD_W'(out_holds_decision) <= HELD_W'(QUEUE_DEPTH);
   endproperty
   property retract_bound(logic line);
     @(posedge clk) disable iff (!rst_n)

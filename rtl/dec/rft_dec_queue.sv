@@ -1,7 +1,7 @@
 // Decision queue: up to two ordered pushes a cycle, one pop, and squash by frame tag.
-// A squashed entry stays in place with its kill bit set and is discarded when it
-// reaches the head, so the queue never has to close a gap. The head and tail pointers
-// are one-hot rings, so each pointer bit selects a single slot.
+// A new entry takes any free slot and an age matrix keeps the push order, so a squashed
+// entry gives its slot back at the next edge wherever it sits. The head is the oldest
+// slot in use. A head squashed in this cycle is reported dead, and the caller drops it.
 module rft_dec_queue
   import rft_pkg::*;
 #(
@@ -30,21 +30,25 @@ module rft_dec_queue
     output data_t                   head_data,
     output rft_tags_t               head_tags,
     input  logic                    pop,
-    output logic      [COUNT_W-1:0] count
+    // Entries not squashed, this cycle's squashes already left out
+    output logic      [COUNT_W-1:0] live_count
 );
 
-  data_t                 slot_data   [DEPTH];
-  rft_tags_t [DEPTH-1:0] slot_tags;
-  logic      [DEPTH-1:0] slot_killed;
-  logic      [DEPTH-1:0] slot_hit;
-  logic      [DEPTH-1:0] head;
-  logic      [DEPTH-1:0] tail;
-  logic      [DEPTH-1:0] tail_second;
-  logic      [      1:0] push_count;
-
-  function automatic logic [DEPTH-1:0] advance(input logic [DEPTH-1:0] ptr);
-    return (DEPTH <= 1) ? ptr : {ptr[DEPTH-2:0], ptr[DEPTH-1]};
-  endfunction
+  data_t                            slot_data    [DEPTH];
+  rft_tags_t [DEPTH-1:0]            slot_tags;
+  logic      [DEPTH-1:0]            slot_valid;
+  logic      [DEPTH-1:0]            slot_hit;
+  logic      [DEPTH-1:0]            slot_live;
+  // older[i][j] is set when slot i was pushed before slot j
+  logic      [DEPTH-1:0][DEPTH-1:0] older;
+  logic      [DEPTH-1:0]            head;
+  logic      [DEPTH-1:0]            free;
+  logic      [DEPTH-1:0]            first_free;
+  logic      [DEPTH-1:0]            second_free;
+  logic      [DEPTH-1:0]            write_first;
+  logic      [DEPTH-1:0]            write_second;
+  logic      [DEPTH-1:0]            released;
+  logic      [      1:0]            push_count;
 
   // Tag t' is squashed when it is at or serially after the squash tag; tag 0 never is
   function automatic logic tag_hit(input logic [RFT_TAG_W-1:0] tag, input logic valid,
@@ -60,6 +64,10 @@ module rft_dec_queue
         tag_hit(tags.tag_b, valid[RFT_LINE_B], squash[RFT_LINE_B]);
   endfunction
 
+  function automatic logic [DEPTH-1:0] lowest(input logic [DEPTH-1:0] bits);
+    return bits & (~bits + DEPTH'(1));
+  endfunction
+
   // Every slot is compared with the squash tags in parallel, before the head select
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
@@ -67,44 +75,68 @@ module rft_dec_queue
     end
   end
 
+  assign slot_live = slot_valid & ~slot_hit;
+
+  always_comb begin
+    live_count = '0;
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      live_count = live_count + COUNT_W'(slot_live[i]);
+    end
+  end
+
+  // Head, the slot in use with no older slot in use
+  always_comb begin
+    for (int unsigned i = 0; i < DEPTH; i++) begin
+      logic ahead;
+      ahead = 1'b0;
+      for (int unsigned j = 0; j < DEPTH; j++) begin
+        ahead = ahead | (slot_valid[j] & older[j][i]);
+      end
+      head[i] = slot_valid[i] & !ahead;
+    end
+  end
+
   always_comb begin
     head_data = '0;
     head_tags = '0;
-    head_dead = 1'b0;
     for (int unsigned i = 0; i < DEPTH; i++) begin
       head_data = head_data | ({$bits(data_t) {head[i]}} & slot_data[i]);
       head_tags = head_tags | ({$bits(rft_tags_t) {head[i]}} & slot_tags[i]);
-      head_dead = head_dead | (head[i] & (slot_killed[i] | slot_hit[i]));
     end
   end
 
-  assign head_valid  = (count != '0);
-  assign tail_second = advance(tail);
-  assign push_count  = 2'(push_valid[0]) + 2'(push_valid[1]);
+  assign head_valid = slot_valid != '0;
+  assign head_dead = (head & slot_hit) != '0;
 
-  // Pointers
+  // Slot choice. A slot squashed in this cycle is free for a push at the same edge.
+  assign free = ~slot_valid | slot_hit;
+  assign first_free = lowest(free);
+  assign second_free = lowest(free & ~first_free);
+  assign write_first = push_valid[0] ? first_free : '0;
+  assign write_second = push_valid[1] ? second_free : '0;
+  assign released = slot_hit | (pop ? head : '0);
+  assign push_count = 2'(push_valid[0]) + 2'(push_valid[1]);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head  <= DEPTH'(1);
-      tail  <= DEPTH'(1);
-      count <= '0;
+      slot_valid <= '0;
     end else begin
-      if (pop) head <= advance(head);
-      if (push_valid[1]) tail <= advance(tail_second);
-      else if (push_valid[0]) tail <= tail_second;
-      count <= count + COUNT_W'(push_count) - COUNT_W'(pop);
+      slot_valid <= (slot_valid & ~released) | write_first | write_second;
     end
   end
 
-  // Kill bits
+  // Age matrix. The second push of a cycle is younger than the first.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_killed <= '0;
+      older <= '0;
     end else begin
       for (int unsigned i = 0; i < DEPTH; i++) begin
-        if (push_valid[0] && tail[i]) slot_killed[i] <= 1'b0;
-        else if (push_valid[1] && tail_second[i]) slot_killed[i] <= 1'b0;
-        else if (slot_hit[i]) slot_killed[i] <= 1'b1;
+        for (int unsigned j = 0; j < DEPTH; j++) begin
+          if (i == j) older[i][j] <= 1'b0;
+          else if (write_second[j]) older[i][j] <= 1'b1;
+          else if (write_first[j]) older[i][j] <= !write_second[i];
+          else if (write_first[i] || write_second[i]) older[i][j] <= 1'b0;
+        end
       end
     end
   end
@@ -112,21 +144,25 @@ module rft_dec_queue
   // Payload
   always_ff @(posedge clk) begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      if (push_valid[0] && tail[i]) begin
+      if (write_first[i]) begin
         slot_data[i] <= push_data[0];
         slot_tags[i] <= push_tags;
-      end else if (push_valid[1] && tail_second[i]) begin
+      end else if (write_second[i]) begin
         slot_data[i] <= push_data[1];
         slot_tags[i] <= push_tags;
       end
     end
   end
 
-  // Occupancy and push order
+  // Occupancy, push order and a single head
 `ifndef SYNTHESIS
+  logic [COUNT_W-1:0] free_count;
+  always_comb begin
+    free_count = '0;
+    for (int unsigned i = 0; i < DEPTH; i++) free_count = free_count + COUNT_W'(free[i]);
+  end
   property no_overflow;
-    @(posedge clk) disable iff (!rst_n) (COUNT_W + 1)'(count) + (COUNT_W + 1)'(push_count) -
-        (COUNT_W + 1)'(pop) <= (COUNT_W + 1)'(DEPTH);
+    @(posedge clk) disable iff (!rst_n) COUNT_W'(push_count) <= free_count;
   endproperty
   property no_pop_when_empty;
     @(posedge clk) disable iff (!rst_n) !(pop && !head_valid);
@@ -139,15 +175,13 @@ module rft_dec_queue
         push_tags, squash_valid, squash_tag
     ));
   endproperty
-  property pointers_one_hot;
-    @(posedge clk) disable iff (!rst_n) $onehot(
+  property one_head;
+    @(posedge clk) disable iff (!rst_n) head_valid |-> $onehot(
         head
-    ) && $onehot(
-        tail
     );
   endproperty
   assert property (no_overflow);
-  assert property (pointers_one_hot);
+  assert property (one_head);
   assert property (no_pop_when_empty);
   assert property (pushes_in_order);
   assert property (pushed_entries_live);
