@@ -336,6 +336,14 @@ admission. No decision can enter the output register in the bad-end cycle
 itself, because the retract has priority there, and a candidate of that cycle
 that enters the queue is killed one cycle later.
 
+A bad end that finds the window open extends it. The squash tag stays where
+it is unless it is more than four tags behind the new end tag, and then it
+moves up to four tags behind. Bad ends of one line are at least a frame apart,
+so only the newest one or two tags can still have jobs in flight. The squash
+tag has to move because the compare is serial on 8 bits. In a long run of bad
+frames that keeps the window open, a squash tag left at the first of them
+would stop covering new tags 128 frames later.
+
 The decision queue has no pointers. A new decision takes the lowest free
 slot, and an age matrix records for every pair of slots which one was pushed
 first, so a squash can free any slot without moving the others. The head is

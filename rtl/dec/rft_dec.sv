@@ -76,6 +76,10 @@ module rft_dec
   // stays open at least twice that, and longer while the rollback runs.
   localparam int unsigned SQUASH_CYCLES = 16;
   localparam int unsigned SQUASH_TIMER_W = $clog2(SQUASH_CYCLES + 1);
+  // A window that stays open across many bad ends keeps its base at most this many tags
+  // behind the newest end. Bad ends of one line are a frame apart, so the tags whose jobs
+  // can still be in flight are the newest one or two.
+  localparam int unsigned SQUASH_LAG = 4;
   localparam int unsigned LINES = 2;
   localparam int unsigned SPREADS = CFG.spreads;
   // Same sum as in rft_syst, checked against the head below
@@ -128,6 +132,7 @@ module rft_dec
   logic               [        LINES-1:0]                      squash_active;
   logic               [        LINES-1:0][      RFT_TAG_W-1:0] squash_tag;
   logic               [        LINES-1:0][ SQUASH_TIMER_W-1:0] squash_timer;
+  logic               [        LINES-1:0][      RFT_TAG_W-1:0] squash_distance;
   logic                                                        candidate_squashed;
 
   // Decision queue
@@ -272,6 +277,12 @@ module rft_dec
   assign end_tag[RFT_LINE_A] = a_end.tag;
   assign end_tag[RFT_LINE_B] = b_end.tag;
 
+  always_comb begin
+    for (int line = 0; line < LINES; line++) begin
+      squash_distance[line] = end_tag[line] - squash_tag[line];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       squash_active <= '0;
@@ -282,8 +293,12 @@ module rft_dec
         if (bad_end[line]) begin
           squash_active[line] <= 1'b1;
           squash_timer[line]  <= SQUASH_TIMER_W'(SQUASH_CYCLES);
-          // An older squash of the line already covers the newer tag
+          // An open window already covers the newer tag. Its base is moved up behind the
+          // new tag before the serial compare could wrap, which it does 128 tags on.
           if (!squash_active[line]) squash_tag[line] <= end_tag[line];
+          else if (squash_distance[line] > RFT_TAG_W'(SQUASH_LAG)) begin
+            squash_tag[line] <= end_tag[line] - RFT_TAG_W'(SQUASH_LAG);
+          end
         end else begin
           if (squash_timer[line] != '0) squash_timer[line] <= squash_timer[line] - 1'b1;
           if ((squash_timer[line] == '0) && !rollback_active) squash_active[line] <= 1'b0;
@@ -567,6 +582,12 @@ module rft_dec
         retract_push[line] |-> (retract_count[line] < RETRACT_COUNT_W'(RETRACT_DEPTH)) &&
         (retract_needed[line] || retract_empty[line]);
   endproperty
+  property end_tag_squashed(logic line);
+    @(posedge clk) disable iff (!rst_n)
+        bad_end[line] && (end_tag[line] != '0) |=> squash_active[line] && tag_hit(
+        $past(end_tag[line]), 1'b1, squash_tag[line]
+    );
+  endproperty
   property end_of_open_frame(logic line);
     @(posedge clk) disable iff (!rst_n) bad_end[line] |-> end_tag[line] == frame_tag_now[line];
   endproperty
@@ -607,6 +628,8 @@ module rft_dec
   assert property (decisions_bounded);
   assert property (retract_bound(RFT_LINE_A));
   assert property (retract_bound(RFT_LINE_B));
+  assert property (end_tag_squashed(RFT_LINE_A));
+  assert property (end_tag_squashed(RFT_LINE_B));
   assert property (end_of_open_frame(RFT_LINE_A));
   assert property (end_of_open_frame(RFT_LINE_B));
   assert property (retract_latency_a);
