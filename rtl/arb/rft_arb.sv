@@ -329,35 +329,41 @@ module rft_arb
   end
 
   // Drain buffer
-  // Window entries wait here before they are classified, so drain_ready comes from a
-  // flop and the drain compare starts from a register instead of the unit port.
-  localparam int unsigned DRAIN_DEPTH = 2;
+  // Window entries wait in two registers before they are classified, so drain_ready comes
+  // from a flop. The entry to classify is always in the first register, which keeps a
+  // pointer select with a wide fanout out of the drain compare.
+  logic     [1:0] drain_held;
+  rft_cls_t [1:0] drain_slot;
+  logic           drain_push;
+  logic           drain_empty;
+  logic           drain_pop;
+  rft_cls_t       drain_entry;
 
-  logic     drain_full;
-  logic     drain_empty;
-  logic     drain_pop;
-  rft_cls_t drain_entry;
+  assign drain_ready = !drain_held[1];
+  assign drain_push  = drain_valid && drain_ready;
+  assign drain_empty = !drain_held[0];
+  assign drain_entry = drain_slot[0];
 
-  assign drain_ready = !drain_full;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_held <= '0;
+    end else begin
+      unique case ({
+        drain_push, drain_pop
+      })
+        2'b10:   drain_held <= {drain_held[0], 1'b1};
+        2'b01:   drain_held <= {1'b0, drain_held[1]};
+        default: drain_held <= drain_held;
+      endcase
+    end
+  end
 
-  rft_fifo #(
-      .data_t(rft_cls_t),
-      .DEPTH (DRAIN_DEPTH)
-  ) u_drain (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(1'b0),
-      .push(drain_valid && drain_ready),
-      .push_data(drain),
-      .full(drain_full),
-      .pop(drain_pop),
-      .pop_data(drain_entry),
-      .empty(drain_empty),
-      // Full and empty are enough here
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+  always_ff @(posedge clk) begin
+    if (drain_pop || !drain_held[0]) begin
+      drain_slot[0] <= (drain_pop && drain_held[1]) ? drain_slot[1] : drain;
+    end
+    if (drain_push) drain_slot[1] <= drain;
+  end
 
   // Sources, each classified in parallel against its own channel
   rft_cls_t [SOURCES-1:0] source;
@@ -648,6 +654,8 @@ module rft_arb
   assert property (one_class);
   assert property (cls_kind);
   assert property (redo_first);
+  assert property (@(posedge clk) disable iff (!rst_n) !(drain_pop && drain_empty));
+  assert property (@(posedge clk) disable iff (!rst_n) !(drain_held[1] && !drain_held[0]));
 
 `endif
 
