@@ -328,6 +328,43 @@ module rft_arb
     else a_older <= a_older_next;
   end
 
+  // Drain buffer
+  // Window entries wait in two registers before they are classified, so drain_ready comes
+  // from a flop. The entry to classify is always in the first register, which keeps a
+  // pointer select with a wide fanout out of the drain compare.
+  logic     [1:0] drain_held;
+  rft_cls_t [1:0] drain_slot;
+  logic           drain_push;
+  logic           drain_empty;
+  logic           drain_pop;
+  rft_cls_t       drain_entry;
+
+  assign drain_ready = !drain_held[1];
+  assign drain_push  = drain_valid && drain_ready;
+  assign drain_empty = !drain_held[0];
+  assign drain_entry = drain_slot[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_held <= '0;
+    end else begin
+      unique case ({
+        drain_push, drain_pop
+      })
+        2'b10:   drain_held <= {drain_held[0], 1'b1};
+        2'b01:   drain_held <= {1'b0, drain_held[1]};
+        default: drain_held <= drain_held;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (drain_pop || !drain_held[0]) begin
+      drain_slot[0] <= (drain_pop && drain_held[1]) ? drain_slot[1] : drain;
+    end
+    if (drain_push) drain_slot[1] <= drain;
+  end
+
   // Sources, each classified in parallel against its own channel
   rft_cls_t [SOURCES-1:0] source;
   logic     [SOURCES-1:0] source_apply;
@@ -339,7 +376,7 @@ module rft_arb
   always_comb begin
     source = '0;
     source[SOURCE_REDO] = redo;
-    source[SOURCE_DRAIN] = drain;
+    source[SOURCE_DRAIN] = drain_entry;
     source[SOURCE_DRAIN].source = RFT_SRC_DRAIN;
     for (int unsigned line = 0; line < 2; line++) begin
       source[SOURCE_A+line].msg = head[line].msg.msg;
@@ -350,7 +387,7 @@ module rft_arb
     end
   end
 
-  // Redo and drain arrive in the cycle they are classified
+  // Redo and buffered drain entries are compared in the cycle they are picked
   always_comb begin
     for (int unsigned k = SOURCE_REDO; k <= SOURCE_DRAIN; k++) begin
       seq_t s;
@@ -422,7 +459,7 @@ module rft_arb
     pick = '0;
     if (redo_valid) pick[SOURCE_REDO] = 1'b1;
     else if (!rollback_active) begin
-      if (drain_valid) pick[SOURCE_DRAIN] = 1'b1;
+      if (!drain_empty) pick[SOURCE_DRAIN] = 1'b1;
       else if (!line_stall) begin
         if (a_first) pick[SOURCE_A] = 1'b1;
         else if (head_live[1]) pick[SOURCE_B] = 1'b1;
@@ -449,7 +486,7 @@ module rft_arb
   assign journal_wait = blocked;
   assign take = load && (pick != '0) && !blocked;
   assign redo_ready = load && pick[SOURCE_REDO];
-  assign drain_ready = load && pick[SOURCE_DRAIN] && !source_blocked[SOURCE_DRAIN];
+  assign drain_pop = load && pick[SOURCE_DRAIN] && !source_blocked[SOURCE_DRAIN];
 
   // A head killed by a verdict of this cycle is popped in the next, so that
   // the verdict compare stays off the head register enables. A marked head
@@ -570,7 +607,7 @@ module rft_arb
         cls_valid |-> cls.cls == RFT_CLS_APPLY || cls.cls == RFT_CLS_SHADOW;
   endproperty
   property redo_first;
-    @(posedge clk) disable iff (!rst_n) redo_valid |-> !drain_ready &&
+    @(posedge clk) disable iff (!rst_n) redo_valid |-> !drain_pop &&
         (!head_used[0] || head_dead[0]) && (!head_used[1] || head_dead[1]);
   endproperty
   // The flags of a head that may be picked give the class of a direct compare
@@ -617,6 +654,8 @@ module rft_arb
   assert property (one_class);
   assert property (cls_kind);
   assert property (redo_first);
+  assert property (@(posedge clk) disable iff (!rst_n) !(drain_pop && drain_empty));
+  assert property (@(posedge clk) disable iff (!rst_n) !(drain_held[1] && !drain_held[0]));
 
 `endif
 
