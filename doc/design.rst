@@ -100,8 +100,12 @@ cycle 2 moves E to E + 1, and a retirement moves C, so the flags for both
 cases are already there. Any other change of the channel in cycle 2 (the
 first good frame, a snapshot start, a rewind or an expiry) holds both lines
 for one cycle while the flags are taken again, so the older head still goes
-first. Redo and drain entries are compared in the cycle in which they are
-picked. The order of the two heads is also decided a cycle early, for
+first. Redo entries are compared in the cycle in which they are picked.
+Window entries first enter a two-entry buffer in ``rft_arb`` and are compared
+when they are picked from its first register, at the earliest in the cycle
+after their transfer. ``drain_ready`` is the buffer's registered not-full
+flag, so no path runs from ``drain_valid`` or ``drain`` to ``drain_ready``.
+The order of the two heads is also decided a cycle early, for
 whichever pair of heads comes next.
 
 Jobs start again in the cycle after ``rollback_active`` falls. A job takes
