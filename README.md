@@ -46,14 +46,15 @@ are in `doc/design.rst`, and the register header for software is
 - Snapshot ingest with the acceptance rules and a 256-message buffer,
   snapshot decisions that never wait for a replay, a replay queue, the stale
   map, the 1,024-entry replay pool with per-instrument lists and a drag
-  sweep, and the replay from the pool and then into the journal with
-  in-place conversion.
+  sweep, and the replay from the pool and then along the instrument's chain
+  in the journal with in-place conversion.
 - The systolic array of ten two-stage cells, one new spread per cycle:
   implied-in walks, the consolidated merge with the listed spread, the four
   implied-out walks of the calendar build, and the ratio build's three legs
   with signed ratios and quantity normalisation.
 - Decisions at the head cell with thresholds fetched when the job issues,
-  one-beat decision, retract and notification packets, the ladder result RAM
+  one-beat decision, retract and notification packets, a decision queue in
+  which a squashed decision frees its slot at once, the ladder result RAM
   with versions and its valid-ready read port.
 - The AXI4-Lite register file with the spread table, thresholds, channel
   ports, timers, instrument map, 40 counters and status, and the C header
@@ -80,6 +81,7 @@ make lint test elab coverage formal mutants
 | `make model` | the Murphi models of the sequencing protocol (outside CI; needs the Debian package rumur) |
 | `make synth` | per-unit synthesis and slow-corner timing before placement (outside CI) |
 | `make pnr-place`, `make pnr` | OpenROAD-flow-scripts per unit, to placement with timing repair, or through routing (outside CI) |
+| `make netlist` | the flow's synthesis of the whole block at a reduced configuration, `startup` against that netlist in Verilator, and the reset from unknown values in Icarus (outside CI) |
 
 Tools used: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with
 yices, bitwuzla and abc, OpenROAD-flow-scripts with the ASAP7 platform,
