@@ -70,8 +70,8 @@ targets hold end to end.
      - 2 (``RFT_RX_LAT``)
    * - ``rft_arb`` presents it on ``cls`` when no older message competes
      - 4 (``RFT_ARB_LAT``)
-   * - ``rft_book`` writes every copy of the row; a read issued in the next
-     cycle sees it
+   * - ``rft_book`` writes every copy of the row, and a read issued in the
+       next cycle sees it
      - 7 (``cls`` cycle + ``RFT_BOOK_WRITE_LAT``)
    * - ``rft_syst`` sets the ready bit and issues the job
      - 5
