@@ -187,10 +187,12 @@ its first decision a second time with a new number. ``startup``,
 ``book_ops``, ``random 1``, ``fanout3`` and ``stress 1`` then fail with the
 one-to-one match and pass with the earlier check by value.
 
-The last full run of ``make coverage`` (385 tests, all passing, with 56
-calendar and 62 ratio top-level runs) gave these figures. Line points of both
-builds are all hit once the assertion blocks and the constant functions of the
-SECDED code are excluded, and both builds meet the branch target.
+The last full run of ``make coverage`` (414 tests, with 68 calendar and 69
+ratio top-level runs, all passing but the 8 known failures) gave these
+figures. One line point of the book unit is not hit in either build, the
+other line points of both builds are hit once the assertion blocks and the
+constant functions of the SECDED code are excluded, and both builds meet the
+branch target.
 
 .. list-table:: Branch coverage per unit
    :header-rows: 1
@@ -202,20 +204,20 @@ SECDED code are excluded, and both builds meet the branch target.
      - 105/107 (98.1%)
      - 105/107 (98.1%)
    * - arb
-     - 144/156 (92.3%)
-     - 144/156 (92.3%)
+     - 158/167 (94.6%)
+     - 157/167 (94.0%)
    * - book
-     - 267/277 (96.4%)
-     - 259/277 (93.5%)
+     - 293/306 (95.8%)
+     - 285/306 (93.1%)
    * - recov
-     - 245/256 (95.7%)
-     - 245/256 (95.7%)
+     - 248/258 (96.1%)
+     - 248/258 (96.1%)
    * - syst
      - 96/97 (99.0%)
      - 121/123 (98.4%)
    * - dec
-     - 123/127 (96.9%)
-     - 124/127 (97.6%)
+     - 124/126 (98.4%)
+     - 123/126 (97.6%)
    * - csr
      - 149/175 (85.1%)
      - 149/175 (85.1%)
@@ -223,8 +225,8 @@ SECDED code are excluded, and both builds meet the branch target.
      - 30/30 (100%)
      - 30/30 (100%)
    * - all
-     - 1159/1225 (94.6%)
-     - 1177/1251 (94.1%)
+     - 1203/1266 (95.0%)
+     - 1218/1292 (94.3%)
 
 Ten arms in ``rft_csr`` can never be taken in either build, because they
 guard an index past the build's number of channels, instruments or spreads
@@ -240,8 +242,9 @@ behind an open frame on the other line, which is treated as bad when the
 journal is full, and that rollback walks all 256 entries. Meanwhile the named
 line queues copies of applied messages at line rate, and 156 of them are lost
 in each build. A lost copy is counted as an overflow instead of a
-duplicate, so the testbench compares the sum of counters 13, 14, 18 and 19
-with the model.
+duplicate, so these two tests compare the sum of counters 13, 14, 18 and 19
+with the model. Every other test compares counters 18 and 19 exactly and 13
+and 14 as a sum.
 
 A snapshot frame dropped for lack of room (counter 39) has not been reached.
 The same tests send snapshots throughout, and two accepted snapshots wait for
@@ -250,8 +253,20 @@ of 256 did not fill. One rollback stops the snapshot decisions for at most
 about 520 cycles, in which the line delivers about 130 messages, and two
 rollbacks in a row leave a gap of about 130 cycles in which the buffer
 drains. A dropped frame is counted in 39 instead of by its snapshots'
-outcome, so the testbench compares counters 29 and 39 as a sum, which holds
-for the ignored snapshots that these tests send.
+outcome, so the two chain tests compare counters 29 and 39 as a sum, which
+holds for the ignored snapshots that they send. Every other test compares
+both exactly.
+
+``squash_room`` fills the decision queue with decisions of a bad frame while
+``m_axis_dec_tready`` is low, retracts them, and then sends live decisions,
+none of which may be dropped. ``bad_copy_storm`` sends 220 bad frames back to
+back on line A, each with a good copy on line B two beats later, and
+compares applies less shadows and duplicates, because the specification
+lets counters 12, 13 and 14 depend on rollback timing. ``fault_mix`` mixes
+every fault type of the specification over 3,000 events under back-pressure
+on both output ports. The scoreboard also checks the relations among
+counters 33, 35, 36 and 38 and the decision port that hold whatever the
+timing.
 
 .. list-table:: Cover point holes
    :header-rows: 1
