@@ -713,15 +713,16 @@ configuration under the limit. Their rows and ladders are typed with
 spreads leave most of the flops in place. A smaller depth can even add cells,
 because a RAM of 4,096 bits or less moves from the macros into flops. For
 example ``rft_dec`` with 16 spreads keeps its leg prices (16 entries of 192
-bits) in 3,072 flops. These units are placed but not routed.
+bits) in 3,072 flops. These units are run by ``make pnr-place`` only, and of
+them only ``rft_dec`` has been placed so far.
 
 ``rft_csr`` is small in logic at 16 instruments and 4 spreads, but it drives
 the whole register block of more than 13,000 output bits at any
 configuration. At full size placement added 12,900 output buffers to it. In
 the reduced netlist 12,324 output bits are constants, each driven by its own
 buffer from one tie net, and the tie fanout repair gives every one of those
-buffers its own tie cell. It is therefore placed at the reduced size and not
-routed.
+buffers its own tie cell. It is therefore run by ``make pnr-place`` at the
+reduced size and not routed.
 
 Gate-level test
 ~~~~~~~~~~~~~~~
