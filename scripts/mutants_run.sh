@@ -36,8 +36,12 @@ mkdir -p "$source"
 cp -r "$root/rtl" "$root/dv" "$source/"
 
 # Builds dominate and each test runs for seconds, so the copies compile their C++ at -O0
-sed -i 's/-MAKEFLAGS OPT_FAST=-O1/-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"/' \
+sed -i 's/-MAKEFLAGS OPT_FAST=$(CXX_OPT)/-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"/' \
   "$source/dv/tb/Makefile"
+if ! grep -q 'OPT_GLOBAL=-O0' "$source/dv/tb/Makefile"; then
+  echo "the top-level testbench Makefile no longer takes the -O0 setting"
+  exit 1
+fi
 
 copy_tree() {
   local dir=$1
