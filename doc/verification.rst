@@ -558,7 +558,10 @@ it fails if a survivor is not waived or a row could not be judged. A survivor
 gets a new test or an equivalence proof (eqy or mcy). At most two may be
 waived, each with its reason in the table.
 
-The last full run (``make mutants`` on eight cores, 1,259 s) killed 23 faults,
+On the current RTL every row was run by ``scripts/mutants_run.sh``, in three
+runs that shared the machine: 28 faults were killed and m06 survived as
+waived. The per-row table below is that of the earlier full run. The last
+full run (``make mutants`` on eight cores, 1,259 s) killed 23 faults,
 7 of them through an assertion and 3 through the cycle watchdog, left none
 surviving, and m06 is waived. Line numbers below are those of the RTL that
 was run, which the runner found by following each row's old text from the

@@ -141,9 +141,23 @@ pass, in 1,116 s on eight cores shared with a layout run. The proofs and
 what they leave out are described in `doc/verification.rst`. Murphi models,
 `make model` (outside CI): all four runs pass.
 
-MUTANT_PARAGRAPH
+Mutation, `make mutants`: 29 deliberate test bugs, each applied to a copy of
+the RTL and run against its own test. The table started with 30 rows, six
+left it because later RTL changes removed their lines, six were drawn anew
+(m31 to m36), and m09 left when `rft_book` was split. On the current RTL all
+29 rows were run by `scripts/mutants_run.sh` in three runs that shared the
+machine (one row set each): 28 killed, 8 of them through an assertion and 3
+through the cycle watchdog, and m06 survived and is waived with its reason
+(`doc/verification.rst` lists every row).
 
-CI_PARAGRAPH
+A clean-clone run of `.ci/run` on this machine (eight cores), with layout
+runs beside it, gave `make lint` 91 s, `make test` 1,053 s, `make elab` 85 s,
+`make coverage` 17 s (it reads the counters of `make test`) and `make
+formal` 1,116 s. Its `make mutants` step was stopped when builds of a second
+mutation runner on the same machine were killed for lack of memory, so the
+mutation figures above come from separate runs of the same rows. The last
+full run of `.ci/run` with the machine to itself took 52 minutes, when
+`make coverage` still ran every suite again.
 
 Synthesis before placement, measured by `make synth` (Yosys and ABC on ASAP7
 RVT cells at the slow corner, each unit of the calendar build on its own, RAM
