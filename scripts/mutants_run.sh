@@ -5,8 +5,10 @@ set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 table=$root/dv/tests/cases/mutants.tsv
 work=${BUILD:-$root/build}/mutants
-# One slot per core, but no more than one per 3 GB, since a top-level build peaks near 2.5 GB
-memory=$(awk '/^MemTotal/ {print int($2 / 3000000)}' /proc/meminfo)
+# One slot per core, but no more than one per 4 GB. A top-level build holds about 2 GB of
+# Verilator while its C++ compiles at up to 1.5 GB more, and eight of them at once thrash a
+# 24 GB machine until the build time-out.
+memory=$(awk '/^MemTotal/ {print int($2 / 4000000)}' /proc/meminfo)
 parallel=${MUTANT_JOBS:-$(( $(nproc) < memory ? $(nproc) : memory ))}
 [ "$parallel" -ge 1 ] || parallel=1
 build_timeout=${MUTANT_BUILD_TIMEOUT:-2400}
@@ -175,7 +177,7 @@ run_row() {
     echo "build timeout" >"$dir/result"
     return
   elif [ $status -ne 0 ]; then
-    echo "no build" >"$dir/result"
+    echo "no build, exit $status" >"$dir/result"
     return
   fi
   outcome=$(run_test "$dir" "$suite" "$name" "${seed:-1}")
@@ -188,11 +190,17 @@ run_row() {
 
 # The unchanged design against every test of one group, as test|outcome lines
 run_baseline() {
-  local dir=$1 tests=$2 suite name seed first
+  local dir=$1 tests=$2 suite name seed status
   copy_tree "$dir"
   read -r suite name seed <<<"$(head -n 1 <<<"$tests")"
-  if ! build_test "$dir" "$suite" "$name" >"$dir/build.log" 2>&1; then
-    sed 's/$/|no build/' <<<"$tests" >"$dir/result"
+  build_test "$dir" "$suite" "$name" >"$dir/build.log" 2>&1
+  status=$?
+  if [ $status -ne 0 ]; then
+    local reason="no build, exit $status"
+    [ $status -eq 124 ] && reason="build timeout"
+    sed "s/\$/|$reason/" <<<"$tests" >"$dir/result"
+    echo "${dir##*/} build failed ($reason), last lines of $dir/build.log:"
+    tail -n 5 "$dir/build.log"
     return
   fi
   : >"$dir/result"
