@@ -33,6 +33,7 @@ $(SIM): $(RTL_FILES) $(MODEL) $(TB_FILES) $(ROOT)/dv/tb/rft_tb_tests.svh $(ROOT)
 
 # Each line: test name, seed, extra plusargs
 run: $(SIM)
+	@test -r $(LIST) || { echo "FAIL cannot read the test list $(LIST)"; exit 1; }
 	@pass=0; fail=0; \
 	while read -r name seed extra; do \
 	  case "$$name" in ''|\#*) continue ;; esac; \
@@ -51,7 +52,7 @@ run: $(SIM)
 	  grep -E "^(WORST|RECOVERY|COALESCED|LATENCY) " $$log || true; \
 	done < $(LIST); \
 	echo "$$pass passed, $$fail failed"; \
-	test $$fail -eq 0
+	test $$fail -eq 0 && test $$pass -gt 0
 
 clean:
 	rm -rf $(BUILD)
