@@ -328,6 +328,25 @@ module rft_syst_sched
 
   ready_cleared_a :
   assert property (@(posedge clk) disable iff (!rst_n) (ready_q & dropped_q) == '0);
+
+  // One queued job per spread. Every issue needs a cause that came after the spread's last
+  // issue. A requeue that lands in the issue cycle was pending before it and is served by the
+  // job just issued, so it does not count.
+  spread_set_t caused;
+  spread_set_t caused_q;
+
+  assign caused = moved | stale_queued | requeued;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) caused_q <= '0;
+    else caused_q <= (caused_q & ~issue_onehot) | (caused & ~(issue_onehot & requeued));
+  end
+
+  one_job_per_cause_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (issue_onehot & ~caused_q) == '0);
+
+  requeue_not_issued_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (issue_onehot & requeued) == '0);
 `endif
 
 endmodule
