@@ -1431,6 +1431,46 @@ module tb_syst;
     end_test("rollback_first_event");
   endtask
 
+  // A requeue, an undo touch and a redone event end all queue spread 0 in one rollback, which
+  // gives one job. The second rollback's redo leaves channel 0 inside an event, so the requeued
+  // spread waits for the live end of that event.
+  task automatic test_requeue_mix();
+    begin_test("requeue_mix");
+    clear_tables();
+    simple_spreads(4, 1'b1);
+    idle(SPREADS + 4);
+    spec_tags = '{tag_a: 8'd5, tag_b: 8'd0};
+    send(0, 0, 1'b1);
+    idle(10);
+    expect_count("jobs of the first event", jobs_seen, 1);
+
+    send(1, 0, 1'b0);
+    bad_end(RFT_LINE_A, 5, 1'b0);
+    rollback_active = 1'b1;
+    send_touch(1, 0);
+    send(1, 0, 1'b1);
+    idle(4);
+    rollback_active = 1'b0;
+    idle(12);
+    expect_count("jobs after the first rollback", jobs_seen, 2);
+
+    bad_end(RFT_LINE_A, 5, 1'b0);
+    rollback_active = 1'b1;
+    send_touch(0, 0);
+    send(0, 0, 1'b0);
+    idle(4);
+    rollback_active = 1'b0;
+    idle(12);
+    expect_count("jobs while channel 0 is inside an event", jobs_seen, 2);
+    send(1, 0, 1'b1);
+    idle(12);
+    expect_count("jobs after the event ends", jobs_seen, 3);
+    if (issued_spreads.size() == 3) begin
+      foreach (issued_spreads[j]) expect_count("spread issued", issued_spreads[j], 0);
+    end
+    end_test("requeue_mix");
+  endtask
+
   // Reset in the middle of a burst drops every job, and a report in the first cycle counts
   task automatic test_reset_mid_traffic();
     int unsigned sent;
@@ -1481,6 +1521,7 @@ module tb_syst;
     test_retract_requeue();
     test_rollback_inside_event();
     test_rollback_first_event();
+    test_requeue_mix();
     if (CFG.ratio_build) test_ratio_example();
     test_random_books(1, 40);
     test_random_books(2, 40);
