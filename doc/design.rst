@@ -113,6 +113,18 @@ the validity of its instruments from the stale map as it stood at the start
 of its issue cycle and again when its mirror rows arrive, so a stale mark set
 by the event's own message makes its ladders invalid.
 
+When a rollback ends, the spreads queued again for the retracted tag are
+merged into the ready bitmap, so a spread that the redo has already made
+ready gets one job for both. We issue none of them in that cycle, because the
+issue would clear the ready bit while the requeue sets it again. A spread
+whose channel is still inside an event goes back to that channel's mask
+instead. Every event end that is classified after the rollback queues its
+spreads again as usual, so a message that the full journal held in the line
+queue can add a job that the redo would have covered. The assertions
+``one_job_per_cause_a`` and ``requeue_not_issued_a`` in ``rft_syst_sched``
+check that every job of a spread follows a cause that came after its
+previous job.
+
 A bad frame's verdict is on ``end_valid`` no later than cycle 2 after its
 ``tlast`` beat, and ``rft_dec`` has the retract beat on ``m_axis_dec`` by
 cycle 4.
