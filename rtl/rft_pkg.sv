@@ -375,14 +375,14 @@ package rft_pkg;
   } rft_rx_counts_t;
 
   typedef struct packed {
-    logic applied;
-    logic shadow;
-    logic duplicate;
-    logic ahead;
-    logic gap;
-    logic expiry;
-    logic overflow_a;
-    logic overflow_b;
+    logic       applied;
+    logic       shadow;
+    logic [1:0] duplicate;
+    logic       ahead;
+    logic       gap;
+    logic       expiry;
+    logic       overflow_a;
+    logic       overflow_b;
   } rft_arb_counts_t;
 
   typedef struct packed {

@@ -169,6 +169,8 @@ module rft_arb
   logic         [         1:0]               queue_idle;
   logic         [         1:0]               queue_out_valid;
   logic         [         1:0]               overflow;
+  logic         [         1:0]               final_copy;
+  logic         [         1:0]               entry_duplicate;
   queue_entry_t [         1:0]               queue_out;
 
   // Channel state
@@ -224,7 +226,8 @@ module rft_arb
     assign bypass[line] = line_valid[line] && head_free[line] && queue_idle[line];
     assign refill[line] = head_free[line] && queue_out_valid[line];
     assign queue_push[line] = line_valid[line] && !bypass[line] && !queue_full[line];
-    assign overflow[line] = line_valid[line] && !bypass[line] && queue_full[line];
+    assign overflow[line] = line_valid[line] && !bypass[line] && !final_copy[line] &&
+        queue_full[line];
 
     rft_arb_queue #(
         .data_t(queue_entry_t),
@@ -233,6 +236,7 @@ module rft_arb
         .clk(clk),
         .rst_n(rst_n),
         .push(queue_push[line]),
+        .discard(final_copy[line]),
         .push_data('{msg: line_msg[line], stamp: now}),
         .full(queue_full[line]),
         .idle(queue_idle[line]),
@@ -264,6 +268,17 @@ module rft_arb
         retire.seq[SEQ_W-1:0]
     );
     assign arrival_flags = queue_out_valid[line] ? queued_flags : line_flags;
+
+    // Copies of final messages
+    // A message below C is counted as a duplicate on arrival and takes no queue
+    // room, because C never moves back on a started channel. A snapshot start can
+    // still land on a channel that its first good frame started a cycle earlier,
+    // so a message meeting a start is left to the classifier.
+    logic start_here;
+
+    assign start_here = start_valid && start.channel == line_msg[line].channel;
+    assign final_copy[line] = line_flags.started && line_flags.below_commit && !start_here;
+    assign entry_duplicate[line] = line_valid[line] && !bypass[line] && final_copy[line];
     assign arrival_dead = queue_out_valid[line] ?
         dead_next[line][queue_out[line].msg.tag[TAG_W-1:0]] :
         dead_next[line][line_msg[line].tag[TAG_W-1:0]];
@@ -575,13 +590,19 @@ module rft_arb
   );
 
   // Counters
+  // Duplicates are summed a cycle late, so that the adder stays off the take
+  // and bypass selects.
+  logic [2:0] duplicate_seen;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      duplicate_seen <= '0;
       counts <= '0;
     end else begin
+      duplicate_seen <= {entry_duplicate, take && is_drop};
       counts.applied <= take && is_apply;
       counts.shadow <= take && is_shadow;
-      counts.duplicate <= take && is_drop;
+      counts.duplicate <= 2'(duplicate_seen[0]) + 2'(duplicate_seen[1]) + 2'(duplicate_seen[2]);
       counts.ahead <= take && is_ahead;
       counts.gap <= gap_start;
       counts.expiry <= expiry_now;

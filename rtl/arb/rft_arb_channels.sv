@@ -501,8 +501,15 @@ module rft_arb_channels
           commit[c], rewind_floor[c]
       );
     endproperty
+    property commit_forward;
+      @(posedge clk) disable iff (!rst_n)
+          started[c] && !(start_valid && start.channel == RFT_CHANNEL_W'(c)) |=> !seq_lt(
+          commit[c], $past(commit[c])
+      );
+    endproperty
     assert property (commit_not_past_expected);
     assert property (floors_not_past_commit);
+    assert property (commit_forward);
   end
 `endif
 

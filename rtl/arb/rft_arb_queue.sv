@@ -7,6 +7,7 @@ module rft_arb_queue #(
     input logic rst_n,
 
     input  logic  push,
+    input  logic  discard,
     input  data_t push_data,
     output logic  full,
     output logic  idle,
@@ -25,6 +26,7 @@ module rft_arb_queue #(
   logic [PTR_W-1:0] read_ptr;
   logic [PTR_W-1:0] used;
   logic             do_push;
+  logic [PTR_W-1:0] write_next;
   logic             do_read;
   logic [WIDTH-1:0] read_data;
 
@@ -43,13 +45,18 @@ module rft_arb_queue #(
     return value ^ carry;
   endfunction
 
+  // A discarded entry is still written but the write pointer stays. The discard
+  // picks the pointer's next value ahead of the late push, so it reaches neither
+  // the RAM write enable nor the push select.
+  assign write_next = discard ? write_ptr : plus_one(write_ptr);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_ptr <= '0;
       read_ptr  <= '0;
       out_valid <= 1'b0;
     end else begin
-      if (do_push) write_ptr <= plus_one(write_ptr);
+      if (do_push) write_ptr <= write_next;
       if (do_read) read_ptr <= plus_one(read_ptr);
       if (do_read) out_valid <= 1'b1;
       else if (out_ready) out_valid <= 1'b0;
