@@ -108,6 +108,13 @@ flag, so no path runs from ``drain_valid`` or ``drain`` to ``drain_ready``.
 The order of the two heads is also decided a cycle early, for
 whichever pair of heads comes next.
 
+The C compare made for a line message as it arrives also decides whether a
+message that has to wait is a copy of a final message. Such a copy is still
+written to the line queue, but the write pointer stays where it is, so the
+compare reaches the pointer's next value and never the RAM write enable. The
+duplicate count of that cycle is summed a cycle later with the classifier's
+drop.
+
 Jobs start again in the cycle after ``rollback_active`` falls. A job takes
 the validity of its instruments from the stale map as it stood at the start
 of its issue cycle and again when its mirror rows arrive, so a stale mark set

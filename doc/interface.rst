@@ -380,11 +380,21 @@ A bad frame end on line A or B does the following.
    it lacks the end-of-event flag. A channel with no applied message since
    reset is between events, and an expiry leaves the state as it was.
 
-Messages that arrive during a rollback wait in the line queues, and none is
-lost to a rollback. Each line queue holds 256 messages. The longest rollback
-walks the whole journal of 256 entries back and then forward, which takes
-about 520 cycles, and a line delivers at most one message every four cycles,
-so at most 130 messages wait per line.
+Messages that arrive during a rollback wait in the line queues. Each line
+queue holds 256 messages. The longest rollback walks the whole journal of 256
+entries back and then forward, which takes about 520 cycles, and a line
+delivers at most one message every four cycles, so at most 130 messages wait
+per line and none is lost to one rollback.
+
+A message that arrives while its line's head is occupied and whose sequence
+is already below C can only be dropped, so it is counted as a duplicate at
+once and takes no queue room. Copies of final messages therefore never fill a
+queue. A journal-full kill that comes right after a rollback starts a second
+walk while the first one's messages still wait, and window entries go ahead
+of the line heads in between. For example, two walks of 520 cycles with 130
+cycles between them can leave about 290 messages at or above C waiting on a
+line that delivers at full rate. Those past 256 are lost and counted as line
+queue overflows.
 
 After the rollback the books equal those that the good frames alone would
 have built. A frame with only shadow entries needs no undo and is just
@@ -940,8 +950,9 @@ The value 4 (binary 100) is reserved and acts as -4.
      - good snapshot frames dropped because the snapshot buffer had no room
 
 A message whose frame ends bad while the message still waits in its line queue,
-as it does during a rollback, is dropped before it is classified. Counters 12,
-13 and 14 therefore depend on how long rollbacks take. When the other line's
+as it does during a rollback, is dropped before it is classified, unless it
+was already counted as a duplicate on arrival. Counters 12, 13 and 14
+therefore depend on how long rollbacks take. When the other line's
 copy of such a message arrives later, it is applied instead of being shadowed
 and then redone, so applies less shadows and duplicates comes out the same
 either way.
