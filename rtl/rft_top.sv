@@ -496,7 +496,6 @@ module rft_top
       .rst_n(rst_n),
       .regs(regs),
       .stale(stale),
-      .rollback_active(rollback_active),
       .a_start_valid(rx_a_start_valid),
       .a_start(rx_a_start),
       .a_end_valid(line_a_end_valid),

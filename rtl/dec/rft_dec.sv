@@ -3,7 +3,8 @@
 // so the head is compared with registered values in the cycle it arrives, and the
 // decisions are numbered in the next, where the first one can go straight to the output
 // register while the rest wait in the decision queue. A bad frame end sends a retract
-// at once and squashes every later decision of its line until the rollback has finished.
+// at once and marks its tag bad, so that every decision carrying that tag is squashed
+// until a new frame of the line takes the tag again.
 module rft_dec
   import rft_pkg::*;
 #(
@@ -19,10 +20,8 @@ module rft_dec
 
     input rft_regs_t                           regs,
     input logic      [RFT_INSTRUMENTS_MAX-1:0] stale,
-    input logic                                rollback_active,
 
-    // Frame events of lines A and B. A start only marks the time; the frame end
-    // brings the tag again, and the channel and cause play no part here.
+    // Frame events of lines A and B. The channel and cause play no part here.
     /* verilator lint_off UNUSEDSIGNAL */
     input logic             a_start_valid,
     input rft_frame_start_t a_start,
@@ -72,15 +71,8 @@ module rft_dec
   // are empty and a line has one frame without a verdict at a time.
   localparam int unsigned RETRACT_DEPTH = 2;
   localparam int unsigned RETRACT_COUNT_W = $clog2(RETRACT_DEPTH + 1);
-  // A job issued before the bad end reaches the head within 8 cycles; the window
-  // stays open at least twice that, and longer while the rollback runs.
-  localparam int unsigned SQUASH_CYCLES = 16;
-  localparam int unsigned SQUASH_TIMER_W = $clog2(SQUASH_CYCLES + 1);
-  // A window that stays open across many bad ends keeps its base at most this many tags
-  // behind the newest end. Bad ends of one line are a frame apart, so the tags whose jobs
-  // can still be in flight are the newest one or two.
-  localparam int unsigned SQUASH_LAG = 4;
   localparam int unsigned LINES = 2;
+  localparam int unsigned TAGS = 2 ** CFG.tag_width;
   localparam int unsigned SPREADS = CFG.spreads;
   // Same sum as in rft_syst, checked against the head below
   localparam int unsigned ISSUE_TO_HEAD = RFT_JOB_READ_DELAY + RFT_MIRROR_LAT +
@@ -126,13 +118,14 @@ module rft_dec
   decision_t          [              1:0]                      ordered;
   logic               [              1:0]                      ordered_valid;
 
-  // Squash per line
+  // Bad tags per line
   logic               [        LINES-1:0]                      bad_end;
   logic               [        LINES-1:0][      RFT_TAG_W-1:0] end_tag;
-  logic               [        LINES-1:0]                      squash_active;
+  logic               [        LINES-1:0][           TAGS-1:0] bad_tags;
+  logic               [        LINES-1:0]                      squash_valid;
   logic               [        LINES-1:0][      RFT_TAG_W-1:0] squash_tag;
-  logic               [        LINES-1:0][ SQUASH_TIMER_W-1:0] squash_timer;
-  logic               [        LINES-1:0][      RFT_TAG_W-1:0] squash_distance;
+  logic               [        LINES-1:0][      RFT_TAG_W-1:0] head_tag;
+  logic               [        LINES-1:0]                      head_bad;
   logic                                                        candidate_squashed;
 
   // Decision queue
@@ -271,57 +264,65 @@ module rft_dec
     else next_number <= next_number + RFT_DECNUM_W'(made_count);
   end
 
-  // Squash windows
+  // Bad tags
   assign bad_end[RFT_LINE_A] = a_end_valid && !a_end.good;
   assign bad_end[RFT_LINE_B] = b_end_valid && !b_end.good;
   assign end_tag[RFT_LINE_A] = a_end.tag;
   assign end_tag[RFT_LINE_B] = b_end.tag;
 
-  always_comb begin
-    for (int line = 0; line < LINES; line++) begin
-      squash_distance[line] = end_tag[line] - squash_tag[line];
-    end
-  end
+  function automatic logic [CFG.tag_width-1:0] tag_index(input logic [RFT_TAG_W-1:0] tag);
+    return tag[CFG.tag_width-1:0];
+  endfunction
 
+  // A bad end marks its tag and the next frame start with that tag clears it. A frame
+  // that starts and ends bad in one cycle keeps its mark. Tag 0 is never marked.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      squash_active <= '0;
-      squash_tag    <= '0;
-      squash_timer  <= '0;
+      bad_tags <= '0;
     end else begin
       for (int line = 0; line < LINES; line++) begin
-        if (bad_end[line]) begin
-          squash_active[line] <= 1'b1;
-          squash_timer[line]  <= SQUASH_TIMER_W'(SQUASH_CYCLES);
-          // An open window already covers the newer tag. Its base is moved up behind the
-          // new tag before the serial compare could wrap, which it does 128 tags on.
-          if (!squash_active[line]) squash_tag[line] <= end_tag[line];
-          else if (squash_distance[line] > RFT_TAG_W'(SQUASH_LAG)) begin
-            squash_tag[line] <= end_tag[line] - RFT_TAG_W'(SQUASH_LAG);
-          end
-        end else begin
-          if (squash_timer[line] != '0) squash_timer[line] <= squash_timer[line] - 1'b1;
-          if ((squash_timer[line] == '0) && !rollback_active) squash_active[line] <= 1'b0;
+        for (int unsigned t = 1; t < TAGS; t++) begin
+          logic marked;
+          logic cleared;
+          marked  = bad_end[line] && (tag_index(end_tag[line]) == t[CFG.tag_width-1:0]);
+          cleared = start_now[line] && (tag_index(start_tag[line]) == t[CFG.tag_width-1:0]);
+          if (marked) bad_tags[line][t] <= 1'b1;
+          else if (cleared) bad_tags[line][t] <= 1'b0;
         end
       end
     end
   end
 
-  function automatic logic tag_hit(input logic [RFT_TAG_W-1:0] tag, input logic valid,
-                                   input logic [RFT_TAG_W-1:0] squash);
-    logic [RFT_TAG_W-1:0] distance;
-    distance = tag - squash;
-    return valid && (tag != '0) && !distance[RFT_TAG_W-1];
-  endfunction
+  // The queue kills its entries of a bad tag a cycle after the bad end, once per end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      squash_valid <= '0;
+      squash_tag   <= '0;
+    end else begin
+      squash_valid <= bad_end;
+      squash_tag   <= end_tag;
+    end
+  end
 
-  // Squashes start in the cycle after the bad end, which keeps the end tag out of the
-  // admission path. A candidate of the bad-end cycle cannot take the output register,
-  // because the retract has priority then, and the queue kills it a cycle later.
-  assign candidate_squashed = tag_hit(
-      candidate_tags.tag_a, squash_active[RFT_LINE_A], squash_tag[RFT_LINE_A]
-  ) || tag_hit(
-      candidate_tags.tag_b, squash_active[RFT_LINE_B], squash_tag[RFT_LINE_B]
-  );
+  // The head's tags are looked up in the cycle it arrives, together with a bad end of that
+  // cycle, so the candidate stage only reads a register. A start is not bypassed here. A
+  // tag that a start clears belonged to a frame that ended bad and was rolled back, so no
+  // job carries it again before the new frame has been classified.
+  assign head_tag[RFT_LINE_A] = head.tags.tag_a;
+  assign head_tag[RFT_LINE_B] = head.tags.tag_b;
+
+  always_comb begin
+    for (int line = 0; line < LINES; line++) begin
+      head_bad[line] = bad_tags[line][tag_index(head_tag[line])] ||
+          (bad_end[line] && (end_tag[line] == head_tag[line]));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) candidate_squashed <= 1'b0;
+    else candidate_squashed <= |head_bad;
+  end
+
   assign candidate_live = candidate_squashed ? 2'b00 : candidate_fire;
 
   // Live candidates packed in order, buy first
@@ -377,8 +378,10 @@ module rft_dec
       .push_valid(push_valid),
       .push_data(push_data),
       .push_tags(candidate_tags),
-      .squash_valid(squash_active),
+      .squash_valid(squash_valid),
       .squash_tag(squash_tag),
+      .reuse_valid(start_now),
+      .reuse_tag(start_tag),
       .head_valid(queue_head_valid),
       .head_dead(queue_head_dead),
       .head_data(queue_head_data),
@@ -582,11 +585,21 @@ module rft_dec
         retract_push[line] |-> (retract_count[line] < RETRACT_COUNT_W'(RETRACT_DEPTH)) &&
         (retract_needed[line] || retract_empty[line]);
   endproperty
-  property end_tag_squashed(logic line);
+  property end_tag_marked(logic line);
     @(posedge clk) disable iff (!rst_n)
-        bad_end[line] && (end_tag[line] != '0) |=> squash_active[line] && tag_hit(
-        $past(end_tag[line]), 1'b1, squash_tag[line]
-    );
+        bad_end[line] |-> (end_tag[line] != '0) ##1 bad_tags[line][tag_index(
+        $past(end_tag[line])
+    )];
+  endproperty
+  // A tag that a start clears is carried by no job in the head or candidate stage
+  logic [LINES-1:0][RFT_TAG_W-1:0] candidate_line_tag;
+  assign candidate_line_tag[RFT_LINE_A] = candidate_tags.tag_a;
+  assign candidate_line_tag[RFT_LINE_B] = candidate_tags.tag_b;
+  property cleared_tag_idle(logic line);
+    @(posedge clk) disable iff (!rst_n) start_now[line] && bad_tags[line][tag_index(
+        start_tag[line]
+    )] |-> !(head_valid && (head_tag[line] == start_tag[line])) &&
+        !((candidate_fire != '0) && (candidate_line_tag[line] == start_tag[line]));
   endproperty
   property end_of_open_frame(logic line);
     @(posedge clk) disable iff (!rst_n) bad_end[line] |-> end_tag[line] == frame_tag_now[line];
@@ -628,8 +641,10 @@ module rft_dec
   assert property (decisions_bounded);
   assert property (retract_bound(RFT_LINE_A));
   assert property (retract_bound(RFT_LINE_B));
-  assert property (end_tag_squashed(RFT_LINE_A));
-  assert property (end_tag_squashed(RFT_LINE_B));
+  assert property (end_tag_marked(RFT_LINE_A));
+  assert property (end_tag_marked(RFT_LINE_B));
+  assert property (cleared_tag_idle(RFT_LINE_A));
+  assert property (cleared_tag_idle(RFT_LINE_B));
   assert property (end_of_open_frame(RFT_LINE_A));
   assert property (end_of_open_frame(RFT_LINE_B));
   assert property (retract_latency_a);

@@ -2,6 +2,8 @@
 // A new entry takes any free slot and an age matrix keeps the push order, so a squashed
 // entry gives its slot back at the next edge wherever it sits. The head is the oldest
 // slot in use. A head squashed in this cycle is reported dead, and the caller drops it.
+// An entry whose tag a new frame of the line takes again belongs to the older frame and
+// is no longer squashed by that tag.
 module rft_dec_queue
   import rft_pkg::*;
 #(
@@ -20,9 +22,11 @@ module rft_dec_queue
     input data_t     [1:0] push_data,
     input rft_tags_t       push_tags,
 
-    // Squash per line, tag at or after squash_tag
+    // Squash and tag reuse per line
     input logic [1:0]                squash_valid,
     input logic [1:0][RFT_TAG_W-1:0] squash_tag,
+    input logic [1:0]                reuse_valid,
+    input logic [1:0][RFT_TAG_W-1:0] reuse_tag,
 
     // Head
     output logic                    head_valid,
@@ -37,6 +41,7 @@ module rft_dec_queue
   data_t                            slot_data    [DEPTH];
   rft_tags_t [DEPTH-1:0]            slot_tags;
   logic      [DEPTH-1:0]            slot_valid;
+  logic      [DEPTH-1:0][      1:0] slot_reused;
   logic      [DEPTH-1:0]            slot_hit;
   logic      [DEPTH-1:0]            slot_live;
   // older[i][j] is set when slot i was pushed before slot j
@@ -50,18 +55,12 @@ module rft_dec_queue
   logic      [DEPTH-1:0]            released;
   logic      [      1:0]            push_count;
 
-  // Tag t' is squashed when it is at or serially after the squash tag; tag 0 never is
-  function automatic logic tag_hit(input logic [RFT_TAG_W-1:0] tag, input logic valid,
-                                   input logic [RFT_TAG_W-1:0] squash);
-    logic [RFT_TAG_W-1:0] distance;
-    distance = tag - squash;
-    return valid && (tag != '0) && !distance[RFT_TAG_W-1];
-  endfunction
-
-  function automatic logic squashed(input rft_tags_t tags, input logic [1:0] valid,
+  // Squash tags are never 0, so entries with tag 0 for a line never match
+  function automatic logic squashed(input rft_tags_t tags, input logic [1:0] reused,
+                                    input logic [1:0] valid,
                                     input logic [1:0][RFT_TAG_W-1:0] squash);
-    return tag_hit(tags.tag_a, valid[RFT_LINE_A], squash[RFT_LINE_A]) ||
-        tag_hit(tags.tag_b, valid[RFT_LINE_B], squash[RFT_LINE_B]);
+    return (valid[RFT_LINE_A] && !reused[RFT_LINE_A] && (tags.tag_a == squash[RFT_LINE_A])) ||
+        (valid[RFT_LINE_B] && !reused[RFT_LINE_B] && (tags.tag_b == squash[RFT_LINE_B]));
   endfunction
 
   function automatic logic [DEPTH-1:0] lowest(input logic [DEPTH-1:0] bits);
@@ -71,7 +70,7 @@ module rft_dec_queue
   // Every slot is compared with the squash tags in parallel, before the head select
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      slot_hit[i] = squashed(slot_tags[i], squash_valid, squash_tag);
+      slot_hit[i] = squashed(slot_tags[i], slot_reused[i], squash_valid, squash_tag);
     end
   end
 
@@ -141,6 +140,26 @@ module rft_dec_queue
     end
   end
 
+  // Tag reuse. A push of the reuse cycle already belongs to the new frame.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_reused <= '0;
+    end else begin
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        if (write_first[i] || write_second[i]) begin
+          slot_reused[i] <= '0;
+        end else begin
+          if (reuse_valid[RFT_LINE_A] && (slot_tags[i].tag_a == reuse_tag[RFT_LINE_A])) begin
+            slot_reused[i][RFT_LINE_A] <= 1'b1;
+          end
+          if (reuse_valid[RFT_LINE_B] && (slot_tags[i].tag_b == reuse_tag[RFT_LINE_B])) begin
+            slot_reused[i][RFT_LINE_B] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // Payload
   always_ff @(posedge clk) begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
@@ -172,8 +191,11 @@ module rft_dec_queue
   endproperty
   property pushed_entries_live;
     @(posedge clk) disable iff (!rst_n) !(push_valid[0] && squashed(
-        push_tags, squash_valid, squash_tag
+        push_tags, 2'b00, squash_valid, squash_tag
     ));
+  endproperty
+  property squash_tag_nonzero(logic line);
+    @(posedge clk) disable iff (!rst_n) squash_valid[line] |-> squash_tag[line] != '0;
   endproperty
   property one_head;
     @(posedge clk) disable iff (!rst_n) head_valid |-> $onehot(
@@ -185,6 +207,8 @@ module rft_dec_queue
   assert property (no_pop_when_empty);
   assert property (pushes_in_order);
   assert property (pushed_entries_live);
+  assert property (squash_tag_nonzero(RFT_LINE_A));
+  assert property (squash_tag_nonzero(RFT_LINE_B));
 `endif
 
 endmodule
