@@ -334,31 +334,47 @@ compares was the slowest path of the unit. The assertion
 ``threshold_aligned`` checks that the head is exactly
 ``RFT_JOB_READ_DELAY + RFT_MIRROR_LAT`` + 2 cycles (4 in the ratio build)
 after its issue. In the next cycle the candidates are numbered, buy first, and
-checked against the squash windows. When the decision queue is empty and
+checked against the bad tags. When the decision queue is empty and
 nothing of higher priority waits, the first live candidate goes straight into
 the output register, so the beat is on ``m_axis_dec`` in cycle 14. Every
 other live candidate goes into the 16-entry decision queue. Admission counts
 the live decisions in the queue and one waiting in the output register, and
 drops what does not fit.
 
-A bad end on line A or B opens that line's squash window with the frame's
-tag. While it is open, every candidate and queued decision whose tag for the
-line is the squash tag or a later one is killed. A killed queued decision no
-longer counts for admission in that cycle and gives up its slot at the next
-clock edge, wherever it sits in the queue. The window stays open for 16 cycles, which covers a job issued just before the
-bad end, and for as long as ``rollback_active`` is high. It takes effect in the
-cycle after the bad end, so that the end tag does not feed the queue
-admission. No decision can enter the output register in the bad-end cycle
-itself, because the retract has priority there, and a candidate of that cycle
-that enters the queue is killed one cycle later.
+Each line keeps one bad flag per frame tag (255 flags, tag 0 has none). A bad
+end on the line sets the flag of its tag, and the next frame start that takes
+the tag again clears it. A decision belongs to the latest frame of the line
+that took its tag before the decision was numbered, which is also how order
+entry matches a retract by tag and number. So a decision is squashed exactly
+when its frame has ended bad by the time it would enter the output register,
+and good frames that follow a bad one keep their decisions, however close
+their ends are.
 
-A bad end that finds the window open extends it. The squash tag stays where
-it is unless it is more than four tags behind the new end tag, and then it
-moves up to four tags behind. Bad ends of one line are at least a frame apart,
-so only the newest one or two tags can still have jobs in flight. The squash
-tag has to move because the compare is serial on 8 bits. In a long run of bad
-frames that keeps the window open, a squash tag left at the first of them
-would stop covering new tags 128 frames later.
+The head's two tags are looked up in the flags in the cycle the head arrives
+(cycle 12), and a bad end of the same cycle is compared with them directly.
+The result is registered, so the candidate stage only reads one flop and the
+squash adds nothing to the admission path. A candidate is therefore squashed
+by every bad end up to the cycle before it is numbered. No decision can enter
+the output register in the bad-end cycle itself, because the retract has
+priority there, and a candidate of that cycle that goes into the queue is
+killed one cycle later.
+
+Queued decisions are not looked up in the flags. The registered bad end
+(``squash_valid``, ``squash_tag``) is compared with every slot's tag in the
+cycle after the end, and a matching slot no longer counts for admission in
+that cycle and gives up its slot at the next clock edge, wherever it sits in
+the queue. A slot that is still waiting when a frame start takes its tag again
+holds a decision of the older frame, so it is marked and never squashed by
+that tag. The flags themselves are not bypassed for a start. A flag that a
+start clears belongs to a frame that ended bad and was rolled back, so no job
+carries that tag before the new frame has been classified, and the assertion
+``cleared_tag_idle`` checks this.
+
+For example, line A's frame 7 ends bad while a job carrying tag 7 is three
+cycles from the head, and frame 8 follows with a short frame that ends good.
+The job of tag 7 is squashed in the candidate stage. Once the rollback is done,
+jobs carrying tag 8 make decisions as usual, even if frame 9 ends bad a few
+cycles later, and only the decisions carrying tag 9 are squashed.
 
 The decision queue has no pointers. A new decision takes the lowest free
 slot, and an age matrix records for every pair of slots which one was pushed
