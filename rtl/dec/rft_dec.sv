@@ -130,7 +130,6 @@ module rft_dec
 
   // Decision queue
   logic               [              1:0]                      push_valid;
-  decision_t          [              1:0]                      push_data;
   logic                                                        queue_head_valid;
   logic                                                        queue_head_dead;
   decision_t                                                   queue_head_data;
@@ -357,17 +356,9 @@ module rft_dec
     end
   end
 
-  // The bypassed decision takes the output register, the others go to the queue
-  always_comb begin
-    push_valid = 2'b00;
-    push_data  = ordered;
-    if (bypass) begin
-      push_valid[0] = admitted[1];
-      push_data[0]  = ordered[1];
-    end else begin
-      push_valid = admitted;
-    end
-  end
+  // The bypassed decision takes the output register and leaves its loaded slot free
+  assign push_valid[0] = admitted[0] && !bypass;
+  assign push_valid[1] = admitted[1];
 
   rft_dec_queue #(
       .data_t(decision_t),
@@ -375,8 +366,9 @@ module rft_dec
   ) u_queue (
       .clk(clk),
       .rst_n(rst_n),
+      .load_valid(ordered_valid),
       .push_valid(push_valid),
-      .push_data(push_data),
+      .push_data(ordered),
       .push_tags(candidate_tags),
       .squash_valid(squash_valid),
       .squash_tag(squash_tag),

@@ -1,9 +1,9 @@
-// Decision queue: up to two ordered pushes a cycle, one pop, and squash by frame tag.
+// Decision queue with up to two ordered pushes a cycle, one pop and squash by frame tag.
 // A new entry takes any free slot and an age matrix keeps the push order, so a squashed
-// entry gives its slot back at the next edge wherever it sits. The head is the oldest
-// slot in use. A head squashed in this cycle is reported dead, and the caller drops it.
-// An entry whose tag a new frame of the line takes again belongs to the older frame and
-// is no longer squashed by that tag.
+// entry gives its slot back at the next edge wherever it sits, and a squashed head is
+// reported dead for the caller to drop. Both candidates are loaded into the two lowest
+// free slots whenever they exist and the pushes only mark them valid, which keeps the
+// late admission result off the wide payload write enables.
 module rft_dec_queue
   import rft_pkg::*;
 #(
@@ -17,7 +17,8 @@ module rft_dec_queue
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
 
-    // Pushes, slot 1 only with slot 0
+    // Loads into the two lowest free slots, and the pushes that keep them
+    input logic      [1:0] load_valid,
     input logic      [1:0] push_valid,
     input data_t     [1:0] push_data,
     input rft_tags_t       push_tags,
@@ -52,6 +53,8 @@ module rft_dec_queue
   logic      [DEPTH-1:0]            second_free;
   logic      [DEPTH-1:0]            write_first;
   logic      [DEPTH-1:0]            write_second;
+  logic      [DEPTH-1:0]            load_first;
+  logic      [DEPTH-1:0]            load_second;
   logic      [DEPTH-1:0]            released;
   logic      [      1:0]            push_count;
 
@@ -113,6 +116,8 @@ module rft_dec_queue
   assign second_free = lowest(free & ~first_free);
   assign write_first = push_valid[0] ? first_free : '0;
   assign write_second = push_valid[1] ? second_free : '0;
+  assign load_first = load_valid[0] ? first_free : '0;
+  assign load_second = load_valid[1] ? second_free : '0;
   assign released = slot_hit | (pop ? head : '0);
   assign push_count = 2'(push_valid[0]) + 2'(push_valid[1]);
 
@@ -124,7 +129,8 @@ module rft_dec_queue
     end
   end
 
-  // Age matrix. The second push of a cycle is younger than the first.
+  // Age matrix. The second push of a cycle is younger than the first, and either push can
+  // come alone.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       older <= '0;
@@ -140,13 +146,14 @@ module rft_dec_queue
     end
   end
 
-  // Tag reuse. A push of the reuse cycle already belongs to the new frame.
+  // Tag reuse. An entry that waits while a new frame takes its tag belongs to the older
+  // frame and is no longer squashed by that tag. A load of the reuse cycle is the new frame's.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_reused <= '0;
     end else begin
       for (int unsigned i = 0; i < DEPTH; i++) begin
-        if (write_first[i] || write_second[i]) begin
+        if (load_first[i] || load_second[i]) begin
           slot_reused[i] <= '0;
         end else begin
           if (reuse_valid[RFT_LINE_A] && (slot_tags[i].tag_a == reuse_tag[RFT_LINE_A])) begin
@@ -163,10 +170,10 @@ module rft_dec_queue
   // Payload
   always_ff @(posedge clk) begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      if (write_first[i]) begin
+      if (load_first[i]) begin
         slot_data[i] <= push_data[0];
         slot_tags[i] <= push_tags;
-      end else if (write_second[i]) begin
+      end else if (load_second[i]) begin
         slot_data[i] <= push_data[1];
         slot_tags[i] <= push_tags;
       end
@@ -186,11 +193,14 @@ module rft_dec_queue
   property no_pop_when_empty;
     @(posedge clk) disable iff (!rst_n) !(pop && !head_valid);
   endproperty
-  property pushes_in_order;
-    @(posedge clk) disable iff (!rst_n) !(push_valid[1] && !push_valid[0]);
+  property pushes_loaded;
+    @(posedge clk) disable iff (!rst_n) (push_valid & ~load_valid) == '0;
+  endproperty
+  property loads_in_order;
+    @(posedge clk) disable iff (!rst_n) !(load_valid[1] && !load_valid[0]);
   endproperty
   property pushed_entries_live;
-    @(posedge clk) disable iff (!rst_n) !(push_valid[0] && squashed(
+    @(posedge clk) disable iff (!rst_n) !((push_valid != '0) && squashed(
         push_tags, 2'b00, squash_valid, squash_tag
     ));
   endproperty
@@ -205,7 +215,8 @@ module rft_dec_queue
   assert property (no_overflow);
   assert property (one_head);
   assert property (no_pop_when_empty);
-  assert property (pushes_in_order);
+  assert property (pushes_loaded);
+  assert property (loads_in_order);
   assert property (pushed_entries_live);
   assert property (squash_tag_nonzero(RFT_LINE_A));
   assert property (squash_tag_nonzero(RFT_LINE_B));
