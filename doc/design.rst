@@ -366,9 +366,12 @@ that cycle and gives up its slot at the next clock edge, wherever it sits in
 the queue. A slot that is still waiting when a frame start takes its tag again
 holds a decision of the older frame, so it is marked and never squashed by
 that tag. The flags themselves are not bypassed for a start. A flag that a
-start clears belongs to a frame that ended bad and was rolled back, so no job
-carries that tag before the new frame has been classified, and the assertion
-``cleared_tag_idle`` checks this.
+start clears belongs to the previous frame with that tag, which ended bad with
+254 other frames of the line after it (8-bit tags). Its jobs in flight reached
+the head long before, and the rollback removed its entries from the journal,
+so no job carries the tag again until the new frame has been classified. The
+assertion ``cleared_tag_idle`` checks this. With narrower tags the gap can be
+only a few frames, and the assertion then has to show that it is enough.
 
 For example, line A's frame 7 ends bad while a job carrying tag 7 is three
 cycles from the head, and frame 8 follows with a short frame that ends good.
@@ -376,8 +379,13 @@ The job of tag 7 is squashed in the candidate stage. Once the rollback is done,
 jobs carrying tag 8 make decisions as usual, even if frame 9 ends bad a few
 cycles later, and only the decisions carrying tag 9 are squashed.
 
-The decision queue has no pointers. A new decision takes the lowest free
-slot, and an age matrix records for every pair of slots which one was pushed
+The decision queue has no pointers. In every cycle with live candidates
+they are loaded into the two lowest free slots, buy first, and admission only
+decides which of the two slots become valid. A bypassed buy leaves its slot
+unused. We do this because the admission result depends on
+``m_axis_dec_tready`` and the live count and comes late, so it should drive
+only the 16 valid flags and the age matrix, not the write enables of the
+payload. An age matrix records for every pair of slots which one was pushed
 first, so a squash can free any slot without moving the others. The head is
 the slot in use with no older slot in use, and its data and tags are picked
 with that one-hot select. Every slot is compared with the squash tags in
