@@ -357,9 +357,12 @@ A bad frame end on line A or B does the following.
    ended the frame), unless ``m_axis_dec_tready`` is low. While it is low, the
    retract can wait or be left out, as described under "Retracts under
    back-pressure".
-2. Until the rollback has finished, no spread job is issued, and every
-   decision whose tag for that line equals the retracted tag or comes after it
-   is dropped, including those already queued.
+2. Until the rollback has finished, no spread job is issued. Every decision
+   whose tag for that line equals the retracted tag is dropped, including
+   those already queued, until the line gives that tag to a new frame.
+   Decisions of the line's later frames are kept, even when a bad end comes
+   while they wait. A decision numbered before a new frame took the tag
+   belongs to the older frame, so it is not dropped if the new frame ends bad.
 3. The frame's messages that are still queued or staged are dropped.
 4. The journal is walked from the newest entry back to the frame's oldest
    entry. Applied entries are undone. Each channel's E rewinds to its oldest
