@@ -470,10 +470,11 @@ that use it are then recomputed. The replay pool keeps 1,024 buffered
 incrementals. An entry that failed the integrity check retires into the pool
 like a buffered one. Undoing an entry that a replay converted, or an
 integrity failure during a replay, abandons the replay and raises F to C - 1.
-A journal entry that a replay converted retires as final and
-never goes to the replay pool. An applied or held entry of an instrument that
-is stale when it retires goes to the replay pool. When the pool is full the
-oldest entry is discarded, and if no replay
+An applied, held or converted entry of an instrument that is stale when it
+retires goes to the replay pool, except a converted entry whose replay is
+still running, which retires as final. So a later snapshot from before a
+converted entry replays it when the replay that converted it was abandoned.
+When the pool is full the oldest entry is discarded, and if no replay
 had used it, its channel's F rises to its sequence and any replay of its
 instrument is abandoned. A pool entry whose sequence has fallen more than
 2^30 behind its channel's C is discarded too and counted (k = 31). A replay

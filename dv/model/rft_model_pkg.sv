@@ -901,7 +901,7 @@ package rft_model_pkg;
         case (e.kind)
           KIND_APPLIED: begin
             set_commit(e.channel, e.msg.seq + 1);
-            if (stale[i] && !e.converted) pool_push(e);
+            if (stale[i]) pool_push(e);
           end
           KIND_BUFFERED, KIND_FAILED: begin
             set_commit(e.channel, e.msg.seq + 1);
