@@ -1448,6 +1448,20 @@ module rft_tb_top;
             ))
           cancelled = 1;
       end
+      if (verbose)
+        $display(
+            "[%0d] model decision %0d job %0d event %0d %s tags %0d/%0d%s",
+            now,
+            model_decisions[i].number,
+            model_decisions[i].job,
+            model_decisions[i].event_id,
+            beat_text(
+                model.decision_beat(model_decisions[i])
+            ),
+            model_decisions[i].tags.tag_a,
+            model_decisions[i].tags.tag_b,
+            cancelled ? " cancelled" : ""
+        );
       if (cancelled) continue;
       index = 2 * int'(model_decisions[i].spread) + int'(model_decisions[i].direction);
       expected[index].push_back(model.decision_beat(model_decisions[i]));
