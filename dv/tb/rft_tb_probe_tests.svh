@@ -385,10 +385,166 @@ task automatic test_fault_mix(int count);
   check_all();
 endtask
 
+// Instrument 1 is stale with buffered messages in open frames, and a snapshot from before them
+// converts them in the journal. The replay is then given up while line A's frame still holds
+// the first converted entry: in round 0 line B's frame with the second one ends bad and the
+// undo makes the instrument stale, in round 1 the second message fails the integrity check
+// against the first snapshot's empty bid side. Line A's entry retires while the instrument is
+// stale, so a second snapshot from before it must replay it from the pool.
+task automatic test_converted_retire();
+  configure(1);
+  reg_write(RFT_REG_DURATION_LIMIT, 4000);
+  enable_fillers();
+  start_books();
+  for (int round = 0; round < 2; round++) begin
+    rft_tb_frame held;
+    rft_tb_frame other;
+    rft_tb_sent held_rec;
+    rft_tb_sent other_rec;
+    rft_tb_sent snap_rec;
+    gen_side_t old_book[2];
+    gen_side_t first_book[2];
+    bit [31:0] old_seq;
+    rft_msg_t first;
+    rft_msg_t second;
+    rft_msg_t third;
+    bit [31:0] data;
+
+    make_stale(1);
+    old_book = stim.gen_book[1];
+    old_seq = stim.next_seq[0] - 1;
+    first_book = old_book;
+    if (round == 1) first_book[0].count = 0;
+    first = stim.op_msg(RFT_OP_CHANGE, 1, 1, 0, stim.gen_book[1][1].price[0], urand(41, 60), 1);
+    second = stim.op_msg(RFT_OP_CHANGE, 1, 0, 0, stim.gen_book[1][0].price[0], urand(41, 60), 1);
+    third = stim.op_msg(RFT_OP_CHANGE, 1, 0, 0, stim.gen_book[1][0].price[0], urand(1, 40), 1);
+
+    // Line A holds the first message open, and its last beat repeats it as a shadow
+    held = stim.incr_frame(0);
+    held.add(first);
+    if (round == 1) held.add(second);
+    held.add(held.msgs[held.msgs.size()-1]);
+    stim.align_lines();
+    held_rec = stim.queue_frame(0, held, 0, 0, 0, 1500);
+    wait_classified(held_rec, held.msgs.size() - 1);
+    wait_cycles(10);
+    if (round == 0) begin
+      other = stim.incr_frame(0);
+      other.add(second);
+      other.add(second);
+      other_rec = stim.queue_frame(1, other, 1, 0, 0, 600);
+      wait_classified(other_rec, 1);
+      wait_cycles(10);
+    end
+
+    // The first snapshot converts the buffered entries
+    snap_rec = stim.queue_frame(LINE_SNAP, book_snapshot(1, old_seq, first_book));
+    wait_ended(snap_rec);
+    if (round == 0) begin
+      do reg_read(RFT_REG_STALE_BASE, data); while (data[1] && !other_rec.ended);
+      if (data[1]) fail("first snapshot did not make instrument 1 valid before the bad end");
+      wait_ended(other_rec);
+    end
+    wait_cycles(60);
+    reg_read(RFT_REG_STALE_BASE, data);
+    if (!data[1]) fail($sformatf("round %0d: instrument 1 valid after its replay was given up",
+                                 round));
+    if (held_rec.ended) fail($sformatf("round %0d: line A's frame ended too early", round));
+
+    // Line B resends the second message with a third, both buffered
+    other = stim.incr_frame(0);
+    if (round == 0) other.add(second);
+    other.add(third);
+    void'(stim.queue_frame(1, other));
+    wait_ended(held_rec);
+    wait_lines();
+    wait_quiet();
+    check_books();
+
+    // The second snapshot needs the first message from the pool
+    void'(stim.queue_frame(LINE_SNAP, book_snapshot(1, old_seq, old_book)));
+    wait_lines();
+    wait_quiet();
+    reg_read(RFT_REG_STALE_BASE, data);
+    if (data[1]) fail($sformatf("round %0d: second snapshot did not make instrument 1 valid",
+                                round));
+    check_books();
+    stim.queue_event(0, 2);
+    wait_quiet();
+    check_ladders();
+  end
+  check_all();
+endtask
+
+task automatic wait_line(int line);
+  while (stim.line_q[line].size() > 0 || line_cur[line].valid) @(posedge clk);
+endtask
+
+// A frame that ends truncated right after a header that passes every check
+task automatic queue_cut_frame(int line, rft_tb_frame like);
+  rft_tb_frame cut;
+  cut = new;
+  cut.vlan = like.vlan;
+  cut.dst_port = like.dst_port;
+  cut.add(make_msg(RFT_OP_CHANGE, 0, 0, 0, 0, 0, 1, 1));
+  cut.cut_at = cut.header_bytes();
+  void'(stim.queue_frame(line, cut));
+endtask
+
+// Line B holds a frame of channel 1 open for the whole test, so line A's entries stay in the
+// journal. Line A alternates frames that end bad right after the header (6 beats) with good
+// one-message frames (10 beats) whose event on instrument 0 makes decisions, so bad ends come
+// 16 cycles apart and every good decision is made after the next bad end. Each must reach
+// order entry. The last pairs run with order entry stalled, so the good decisions wait in the
+// queue while bad frames end.
+task automatic test_squash_good();
+  localparam int PAIRS = 30;
+  localparam int STALLED = 2;
+  rft_tb_frame holder;
+  rft_tb_sent holder_rec;
+
+  configure(1);
+  reg_write(RFT_REG_DURATION_LIMIT, 4000);
+  enable_fillers();
+  start_books();
+  holder = stim.incr_frame(1);
+  holder.add(filler_msg(1, 0));
+  holder.add(filler_msg(1, 1));
+  stim.align_lines();
+  holder_rec = stim.queue_frame(1, holder, 0, 0, 0, 2500);
+  wait_classified(holder_rec, 1);
+
+  for (int pair = 0; pair < PAIRS + STALLED; pair++) begin
+    rft_tb_frame good;
+    bit side;
+    side = pair[0];
+    good = stim.incr_frame(0);
+    good.add(stim.op_msg(RFT_OP_CHANGE, 0, side, 0, stim.gen_book[0][side].price[0],
+                         urand(1, 40), 1));
+
+    // Order entry stalls for the last pairs, long enough that their decisions meet bad ends
+    if (pair == PAIRS) begin
+      wait_line(0);
+      dec_backpressure = 100;
+    end
+    queue_cut_frame(0, good);
+    void'(stim.queue_frame(0, good));
+  end
+  queue_cut_frame(0, stim.incr_frame(0));
+  wait_line(0);
+  wait_cycles(100);
+  dec_backpressure = 0;
+  wait_ended(holder_rec);
+  wait_quiet();
+  check_all();
+endtask
+
 task automatic run_probe_test(string name, output bit handled);
   handled = 1;
   case (name)
     "bad_copy_storm": test_bad_copy_storm();
+    "converted_retire": test_converted_retire();
+    "squash_good": test_squash_good();
     "fault_mix": begin
       int count;
       if (!$value$plusargs("COUNT=%d", count)) count = 3000;
