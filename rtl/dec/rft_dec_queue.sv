@@ -1,7 +1,9 @@
-// Decision queue: up to two ordered pushes a cycle, one pop, and squash by frame tag.
+// Decision queue with up to two ordered pushes a cycle, one pop and squash by frame tag.
 // A new entry takes any free slot and an age matrix keeps the push order, so a squashed
-// entry gives its slot back at the next edge wherever it sits. The head is the oldest
-// slot in use. A head squashed in this cycle is reported dead, and the caller drops it.
+// entry gives its slot back at the next edge wherever it sits, and a squashed head is
+// reported dead for the caller to drop. Both candidates are loaded into the two lowest
+// free slots whenever they exist and the pushes only mark them valid, which keeps the
+// late admission result off the wide payload write enables.
 module rft_dec_queue
   import rft_pkg::*;
 #(
@@ -15,14 +17,17 @@ module rft_dec_queue
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
 
-    // Pushes, slot 1 only with slot 0
+    // Loads into the two lowest free slots, and the pushes that keep them
+    input logic      [1:0] load_valid,
     input logic      [1:0] push_valid,
     input data_t     [1:0] push_data,
     input rft_tags_t       push_tags,
 
-    // Squash per line, tag at or after squash_tag
+    // Squash and tag reuse per line
     input logic [1:0]                squash_valid,
     input logic [1:0][RFT_TAG_W-1:0] squash_tag,
+    input logic [1:0]                reuse_valid,
+    input logic [1:0][RFT_TAG_W-1:0] reuse_tag,
 
     // Head
     output logic                    head_valid,
@@ -37,6 +42,7 @@ module rft_dec_queue
   data_t                            slot_data    [DEPTH];
   rft_tags_t [DEPTH-1:0]            slot_tags;
   logic      [DEPTH-1:0]            slot_valid;
+  logic      [DEPTH-1:0][      1:0] slot_reused;
   logic      [DEPTH-1:0]            slot_hit;
   logic      [DEPTH-1:0]            slot_live;
   // older[i][j] is set when slot i was pushed before slot j
@@ -47,21 +53,17 @@ module rft_dec_queue
   logic      [DEPTH-1:0]            second_free;
   logic      [DEPTH-1:0]            write_first;
   logic      [DEPTH-1:0]            write_second;
+  logic      [DEPTH-1:0]            load_first;
+  logic      [DEPTH-1:0]            load_second;
   logic      [DEPTH-1:0]            released;
   logic      [      1:0]            push_count;
 
-  // Tag t' is squashed when it is at or serially after the squash tag; tag 0 never is
-  function automatic logic tag_hit(input logic [RFT_TAG_W-1:0] tag, input logic valid,
-                                   input logic [RFT_TAG_W-1:0] squash);
-    logic [RFT_TAG_W-1:0] distance;
-    distance = tag - squash;
-    return valid && (tag != '0) && !distance[RFT_TAG_W-1];
-  endfunction
-
-  function automatic logic squashed(input rft_tags_t tags, input logic [1:0] valid,
+  // Squash tags are never 0, so entries with tag 0 for a line never match
+  function automatic logic squashed(input rft_tags_t tags, input logic [1:0] reused,
+                                    input logic [1:0] valid,
                                     input logic [1:0][RFT_TAG_W-1:0] squash);
-    return tag_hit(tags.tag_a, valid[RFT_LINE_A], squash[RFT_LINE_A]) ||
-        tag_hit(tags.tag_b, valid[RFT_LINE_B], squash[RFT_LINE_B]);
+    return (valid[RFT_LINE_A] && !reused[RFT_LINE_A] && (tags.tag_a == squash[RFT_LINE_A])) ||
+        (valid[RFT_LINE_B] && !reused[RFT_LINE_B] && (tags.tag_b == squash[RFT_LINE_B]));
   endfunction
 
   function automatic logic [DEPTH-1:0] lowest(input logic [DEPTH-1:0] bits);
@@ -71,7 +73,7 @@ module rft_dec_queue
   // Every slot is compared with the squash tags in parallel, before the head select
   always_comb begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      slot_hit[i] = squashed(slot_tags[i], squash_valid, squash_tag);
+      slot_hit[i] = squashed(slot_tags[i], slot_reused[i], squash_valid, squash_tag);
     end
   end
 
@@ -114,6 +116,8 @@ module rft_dec_queue
   assign second_free = lowest(free & ~first_free);
   assign write_first = push_valid[0] ? first_free : '0;
   assign write_second = push_valid[1] ? second_free : '0;
+  assign load_first = load_valid[0] ? first_free : '0;
+  assign load_second = load_valid[1] ? second_free : '0;
   assign released = slot_hit | (pop ? head : '0);
   assign push_count = 2'(push_valid[0]) + 2'(push_valid[1]);
 
@@ -125,7 +129,8 @@ module rft_dec_queue
     end
   end
 
-  // Age matrix. The second push of a cycle is younger than the first.
+  // Age matrix. The second push of a cycle is younger than the first, and either push can
+  // come alone.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       older <= '0;
@@ -141,13 +146,34 @@ module rft_dec_queue
     end
   end
 
+  // Tag reuse. An entry that waits while a new frame takes its tag belongs to the older
+  // frame and is no longer squashed by that tag. A load of the reuse cycle is the new frame's.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_reused <= '0;
+    end else begin
+      for (int unsigned i = 0; i < DEPTH; i++) begin
+        if (load_first[i] || load_second[i]) begin
+          slot_reused[i] <= '0;
+        end else begin
+          if (reuse_valid[RFT_LINE_A] && (slot_tags[i].tag_a == reuse_tag[RFT_LINE_A])) begin
+            slot_reused[i][RFT_LINE_A] <= 1'b1;
+          end
+          if (reuse_valid[RFT_LINE_B] && (slot_tags[i].tag_b == reuse_tag[RFT_LINE_B])) begin
+            slot_reused[i][RFT_LINE_B] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // Payload
   always_ff @(posedge clk) begin
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      if (write_first[i]) begin
+      if (load_first[i]) begin
         slot_data[i] <= push_data[0];
         slot_tags[i] <= push_tags;
-      end else if (write_second[i]) begin
+      end else if (load_second[i]) begin
         slot_data[i] <= push_data[1];
         slot_tags[i] <= push_tags;
       end
@@ -167,13 +193,19 @@ module rft_dec_queue
   property no_pop_when_empty;
     @(posedge clk) disable iff (!rst_n) !(pop && !head_valid);
   endproperty
-  property pushes_in_order;
-    @(posedge clk) disable iff (!rst_n) !(push_valid[1] && !push_valid[0]);
+  property pushes_loaded;
+    @(posedge clk) disable iff (!rst_n) (push_valid & ~load_valid) == '0;
+  endproperty
+  property loads_in_order;
+    @(posedge clk) disable iff (!rst_n) !(load_valid[1] && !load_valid[0]);
   endproperty
   property pushed_entries_live;
-    @(posedge clk) disable iff (!rst_n) !(push_valid[0] && squashed(
-        push_tags, squash_valid, squash_tag
+    @(posedge clk) disable iff (!rst_n) !((push_valid != '0) && squashed(
+        push_tags, 2'b00, squash_valid, squash_tag
     ));
+  endproperty
+  property squash_tag_nonzero(logic line);
+    @(posedge clk) disable iff (!rst_n) squash_valid[line] |-> squash_tag[line] != '0;
   endproperty
   property one_head;
     @(posedge clk) disable iff (!rst_n) head_valid |-> $onehot(
@@ -183,8 +215,11 @@ module rft_dec_queue
   assert property (no_overflow);
   assert property (one_head);
   assert property (no_pop_when_empty);
-  assert property (pushes_in_order);
+  assert property (pushes_loaded);
+  assert property (loads_in_order);
   assert property (pushed_entries_live);
+  assert property (squash_tag_nonzero(RFT_LINE_A));
+  assert property (squash_tag_nonzero(RFT_LINE_B));
 `endif
 
 endmodule
