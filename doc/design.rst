@@ -534,8 +534,18 @@ entry that applied is marked converted, and the word that it overwrote goes
 into a RAM of its own, so that an undo can restore it. An entry that failed
 the integrity check is marked failed. The marks are flops per journal index
 and are cleared when the slot is written again. A converted entry reads as
-applied for the undo, the snapshot refusal and retirement, and it retires as
-final, never into the pool.
+applied for the undo, the snapshot refusal and retirement.
+
+A converted entry retires as final while its instrument is valid, and also
+while the replay that converted it is still running with no conversion
+failed or undone. That replay either turns the instrument valid or is
+abandoned with F raised past every entry retired so far. In every other case
+(the replay has failed or was cancelled, or the instrument went stale again)
+a converted entry of a stale instrument goes to the pool like an applied one,
+because a later snapshot can have its S below the entry. The journal notes a
+failed conversion or an undone converted entry of ``scan_instrument`` in the
+cycle it happens, ahead of the stale request, so that no entry retires as
+final in the cycles before F is raised.
 
 Entries leave a chain only at its two ends, so a chain always runs in
 journal order. Retirement takes the instrument's oldest entry off the head,
@@ -574,7 +584,9 @@ For example, with X stale and its entries 10 to 12 buffered in an open frame,
 a snapshot with S = 10 replays nothing from the pool. The scan then converts
 11 and 12 in place, and X turns valid once the conversion of 12 has landed.
 If the frame later ends bad, the back walk undoes 12 and 11 with their saved
-words and X goes stale again.
+words and X goes stale again. If instead the conversion of 12 fails, X stays
+stale and 11 is still converted when its frame ends good, so 11 goes to the
+pool, where a later snapshot with S = 10 finds it.
 
 An integrity failure also marks its instrument stale, and the back walk
 reports every failed entry that it undoes (``unfail_valid``). ``rft_recov``

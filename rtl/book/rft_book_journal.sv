@@ -614,12 +614,31 @@ module rft_book_journal
   end
 
   // Retire and replay pool outputs
-  // A converted entry retires as final, even while its instrument is still stale
+  // A converted entry retires as final only while the replay that converted
+  // it is still running and none of its conversions has failed or been
+  // undone. That replay either succeeds or is abandoned with F raised past
+  // every entry retired so far. Once it has failed, its converted entries go
+  // to the pool, because a later snapshot can have S below them.
+  logic replay_spoiled;
+  logic spoil_now;
+  logic replay_holds_front;
   logic pool_push_now;
+
+  assign spoil_now = (converted_valid && !converted_applied &&
+      converted_instrument == scan_instrument) || ((state == WALK_BACK) && pop &&
+      front_converted && front_entry.cls.msg.instrument[RFT_INST_W-1:0] == scan_instrument);
+  assign replay_holds_front = scan_valid && !replay_spoiled && !spoil_now &&
+      (front_entry.cls.msg.instrument[RFT_INST_W-1:0] == scan_instrument);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) replay_spoiled <= 1'b0;
+    else if (!scan_valid) replay_spoiled <= 1'b0;
+    else if (spoil_now) replay_spoiled <= 1'b1;
+  end
 
   assign pool_push_now = retire_now && front_good && ((front_entry.kind == RFT_JOURNAL_BUFFERED) ||
       (front_entry.kind == RFT_JOURNAL_FAILED) || ((front_entry.kind == RFT_JOURNAL_APPLIED ||
-      front_entry.kind == RFT_JOURNAL_HELD) && !front_converted &&
+      front_entry.kind == RFT_JOURNAL_HELD) && !(front_converted && replay_holds_front) &&
       stale[front_entry.cls.msg.instrument[INST_ADDR_W-1:0]]));
 
   always_ff @(posedge clk or negedge rst_n) begin
