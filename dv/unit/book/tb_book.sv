@@ -519,8 +519,10 @@ module tb_book;
                  at
                  ));
         end
+        // A converted entry retires as final while its replay still runs
         to_pool = item.kind == RFT_JOURNAL_BUFFERED || item.kind == RFT_JOURNAL_FAILED ||
-            ((item.kind == RFT_JOURNAL_APPLIED || item.kind == RFT_JOURNAL_HELD) && !item.converted &&
+            ((item.kind == RFT_JOURNAL_APPLIED || item.kind == RFT_JOURNAL_HELD) &&
+             !(item.converted && scan_valid && item.entry.msg.instrument == scan_instrument) &&
              stale_seen[item.entry.msg.instrument[RFT_INST_W-1:0]]);
         if (pool_push_valid !== to_pool)
           fail($sformatf(
@@ -1716,7 +1718,24 @@ module tb_book;
     check_master();
     if (stale_integrity_seen[3] == 0) fail("undone conversion did not make the instrument stale");
 
-    // Converted entries of a stale instrument retire as final
+    // Converted entries retire as final once the replay has made the instrument valid
+    stale[3] = 1'b1;
+    apply(RFT_OP_DELETE, 3, BID, 0, 0, 0);
+    apply(RFT_OP_DELETE, 3, ASK, 0, 0, 0);
+    wait_idle();
+    snapshot(3, ladder(BID, 80, 4), ladder(ASK, 140, 4), 0);
+    wait_idle();
+    replay_scan(3, 0);
+    stale[3] = 1'b0;
+    retired_before = retired;
+    pushes_before = pool_pushes;
+    end_frame(0);
+    wait_idle();
+    if (retired != retired_before + 2 || pool_pushes != pushes_before)
+      fail("converted entries of a valid instrument went to the pool");
+
+    // After an abandoned replay the instrument stays stale, and its converted
+    // entries go to the pool for the next snapshot
     stale[3] = 1'b1;
     apply(RFT_OP_DELETE, 3, BID, 0, 0, 0);
     apply(RFT_OP_DELETE, 3, ASK, 0, 0, 0);
@@ -1728,8 +1747,8 @@ module tb_book;
     pushes_before = pool_pushes;
     end_frame(0);
     wait_idle();
-    if (retired != retired_before + 2 || pool_pushes != pushes_before)
-      fail("converted entries went to the pool");
+    if (retired != retired_before + 2 || pool_pushes != pushes_before + 2)
+      fail("converted entries of a stale instrument retired as final");
     stale[3] = 1'b0;
     end_test();
   endtask
