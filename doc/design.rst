@@ -127,15 +127,6 @@ then dropped. When the kill and the real end meet in one cycle, only the bad
 end goes out. The kill's rollback walks the whole journal, which takes about
 twice ``journal_depth`` cycles while the lines queue up.
 
-Bad ends wait in a FIFO of two per line and are rolled back one at a time.
-The forward walk drops the entries of the frame that it rolls back and those
-of bad frames that were handled before (a frame with only shadows keeps its
-entries until they retire). The entries of a frame whose bad end is still
-waiting are redone like any other, and that frame's own rollback takes them
-out afterwards. A second bad end during a rollback therefore costs a second
-walk, and the classifier counts are those of the two rollbacks one after the
-other.
-
 Register access
 ---------------
 

@@ -203,8 +203,10 @@ module rft_book_journal
   logic               [           1:0]                          bad_empty;
   logic               [           1:0]                          bad_full;
   logic               [           1:0][          RFT_TAG_W-1:0] bad_tag;
+  // Only the empty and full flags of the bad-end FIFOs are used
+  /* verilator lint_off UNUSEDSIGNAL */
   logic               [           1:0][$clog2(BAD_DEPTH+1)-1:0] bad_count;
-  logic               [           1:0][          RFT_TAG_W-1:0] last_bad_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign full = used == COUNT_W'(DEPTH);
   assign room = used + COUNT_W'(cls_pending) < COUNT_W'(DEPTH);
@@ -282,20 +284,6 @@ module rft_book_journal
   rft_journal_entry_t read_entry;
   /* verilator lint_on UNUSEDSIGNAL */
   logic read_dead;
-  logic read_bad_waiting;
-
-  // A frame whose bad end still waits for its own rollback is redone like a
-  // live one, and that rollback takes its entries out afterwards
-  always_comb begin
-    logic                     line;
-    logic [CFG.tag_width-1:0] tag;
-    line = read_entry.cls.line;
-    tag = tag_index(read_entry.cls.tag);
-    read_bad_waiting = !bad_empty[line] && tag_index(bad_tag[line]) == tag;
-    if ((32'(bad_count[line]) == BAD_DEPTH) && tag_index(last_bad_tag[line]) == tag) begin
-      read_bad_waiting = 1'b1;
-    end
-  end
 
   assign read_entry = read_data;
   assign read_dead = (read_entry.cls.source != RFT_SRC_DRAIN) &&
@@ -303,7 +291,7 @@ module rft_book_journal
       read_entry.cls.tag
   )] && !good[read_entry.cls.line][tag_index(
       read_entry.cls.tag
-  )] && !read_bad_waiting;
+  )];
 
   rft_fifo #(
       .data_t(prefetch_t),
@@ -406,16 +394,6 @@ module rft_book_journal
 
   // Bad frame ends wait here until their rollback starts
   assign bad_push = {b_end_valid && !b_end.good, a_end_valid && !a_end.good};
-
-  // The newest bad end of each line is the second FIFO entry when the FIFO is full
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_bad_tag <= '0;
-    end else begin
-      if (bad_push[RFT_LINE_A]) last_bad_tag[RFT_LINE_A] <= a_end.tag;
-      if (bad_push[RFT_LINE_B]) last_bad_tag[RFT_LINE_B] <= b_end.tag;
-    end
-  end
 
   for (genvar line = 0; line < 2; line++) begin : g_bad
     rft_fifo #(
@@ -855,11 +833,6 @@ module rft_book_journal
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) kill_reason <= 1'b0;
     else kill_reason <= !room || reuse_blocked;
-  end
-
-  // last_bad_tag only stands for the second entry of a two-entry FIFO
-  if (BAD_DEPTH != 2) begin : g_bad_depth
-    $error("rft_book_journal: the bad-end check assumes BAD_DEPTH = 2");
   end
 
   property kill_for_a_reason;
