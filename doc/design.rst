@@ -127,6 +127,17 @@ then dropped. When the kill and the real end meet in one cycle, only the bad
 end goes out. The kill's rollback walks the whole journal, which takes about
 twice ``journal_depth`` cycles while the lines queue up.
 
+Bad ends wait in a FIFO of two per line and are rolled back one at a time.
+The forward walk drops the entries of every frame that has ended bad by the
+time the prefetch reads them, so a bad end that arrives during a rollback
+also loses its entries inside the running walk. Its own rollback then walks
+from its oldest entry if that lies before the first walk, and otherwise has
+nothing left to walk. We keep it that way because redoing those entries
+first costs a second walk over them (in ``rollback_overlap`` the two
+rollbacks took 775 cycles instead of 525 and both line queues overflowed).
+The classifier counts of such a pair depend on when the second bad end
+arrived.
+
 Register access
 ---------------
 
