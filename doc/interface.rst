@@ -369,7 +369,11 @@ A bad frame end on line A or B does the following.
    instrument stale since. The walk then goes forward over the
    same range, discards the bad frame's entries and classifies every other
    entry again in order. A shadow of another line is then applied, which is
-   how line B's copy takes over when line A's frame is bad.
+   how line B's copy takes over when line A's frame is bad. A bad end that
+   arrives while a rollback runs waits for that rollback to finish and is
+   then rolled back in turn. Until then its frame counts as open, so the
+   forward walk redoes its entries like any other, and its own rollback
+   takes them back afterwards.
 5. Every spread that uses an instrument whose rows were undone is recomputed
    at its channel's next event end. Every spread whose latest job carried the
    retracted tag for that line is queued again once the rollback has
@@ -887,13 +891,15 @@ The value 4 (binary 100) is reserved and acts as -4.
    * - 9, 10, 11
      - malformed messages on lines A, B and snapshot
    * - 12
-     - applies
+     - applies, counted again each time a rollback's forward walk applies an
+       entry again, and for a message drained from a reorder window
    * - 13
      - shadows
    * - 14
      - duplicates dropped
    * - 15
-     - ahead messages
+     - ahead messages, counted again each time a rollback's forward walk finds
+       an entry ahead
    * - 16
      - gaps (gap timer starts)
    * - 17
