@@ -945,12 +945,28 @@ The value 4 (binary 100) is reserved and acts as -4.
    * - 39
      - good snapshot frames dropped because the snapshot buffer had no room
 
-A message whose frame ends bad while the message still waits in its line queue,
-as it does during a rollback, is dropped before it is classified. Counters 12,
-13 and 14 therefore depend on how long rollbacks take. When the other line's
-copy of such a message arrives later, it is applied instead of being shadowed
-and then redone, so applies less shadows and duplicates comes out the same
-either way.
+Counters 12 to 15 depend on how long rollbacks take. A message whose frame
+ends bad while the message still waits in its line queue, as it does during a
+rollback, is dropped before it is classified. Its own classification is then
+missing, and so are those that followed from it, such as the shadow of the
+other line's copy and the redo of entries behind it in the journal. Whether a
+late copy is a shadow or a duplicate also depends on when C moves.
+
+We therefore state these counters against two figures of the same input. N is
+the count that the block would reach if every rollback finished in the cycle
+of its verdict. T is the part of N that later bad ends take back: every
+classification of a message of a frame that ends bad or is treated as bad,
+and every classification of another frame's journal entry that a rollback
+walks back over. Counter 12, the sum of counters 13 and 14, and counter 15
+each lie between N - T and N. Without bad frames T is zero, so the counts are
+exact.
+
+For example, line A's frame carries sequences 7 and 8 while a rollback runs,
+and it ends bad before the rollback has finished. Line B's copy of 7 and 8
+follows after A's bad end. With instant rollbacks A's 7 and 8 are applied and
+undone, and B's copy is applied, so N is 4 and T is 2 for counter 12. The
+block counts 2, 3 or 4, depending on how many of A's messages left the line
+queue before the bad end.
 
 Where requests meet
 -------------------

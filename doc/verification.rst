@@ -242,9 +242,16 @@ behind an open frame on the other line, which is treated as bad when the
 journal is full, and that rollback walks all 256 entries. Meanwhile the named
 line queues copies of applied messages at line rate, and 156 of them are lost
 in each build. A lost copy is counted as an overflow instead of a
-duplicate, so these two tests compare the sum of counters 13, 14, 18 and 19
-with the model. Every other test compares counters 18 and 19 exactly and 13
-and 14 as a sum.
+duplicate, so these two tests check the sum of counters 13, 14, 18 and 19
+against the model. Every other test compares counters 18 and 19 exactly.
+
+Counters 12 to 15 depend on rollback timing, and the interface specification
+bounds them instead ("Counters", N - T to N). The model counts N as it
+classifies, and it adds to T every classification of a frame that it kills
+and every classification of another frame's entry that a rollback walks back
+over. Every test checks counter 12, the sum of 13 and 14, and counter 15
+against that range, and the range is a single value in a test without bad
+frames.
 
 A snapshot frame dropped for lack of room (counter 39) has not been reached.
 The same tests send snapshots throughout, and two accepted snapshots wait for
@@ -262,7 +269,7 @@ both exactly.
 none of which may be dropped. ``bad_copy_storm`` sends 220 bad frames back to
 back on line A, each with a good copy on line B two beats later, and
 compares applies less shadows and duplicates, because the specification
-lets counters 12, 13 and 14 depend on rollback timing. ``fault_mix`` mixes
+lets counters 12 to 15 depend on rollback timing. ``fault_mix`` mixes
 every fault type of the specification over 3,000 events under back-pressure
 on both output ports. The scoreboard also checks the relations among
 counters 33, 35, 36 and 38 and the decision port that hold whatever the

@@ -96,6 +96,7 @@ package rft_model_pkg;
     bit [31:0] decision_base;
     bit        has_seq;
     bit [31:0] max_seq;
+    int        counted[4];
   } rft_model_frame_rec_t;
 
   typedef struct {
@@ -110,6 +111,7 @@ package rft_model_pkg;
     // Registers and counters
     bit [31:0] rw_regs[int];
     bit [31:0] counters[RFT_CNT_COUNT];
+    bit [31:0] taken_back[RFT_CNT_COUNT];
 
     // Books and staleness
     rft_row_t rows[RFT_INSTRUMENTS_MAX][2];
@@ -170,6 +172,7 @@ package rft_model_pkg;
     function void reset();
       rw_regs.delete();
       foreach (counters[k]) counters[k] = 0;
+      foreach (taken_back[k]) taken_back[k] = 0;
       for (int i = 0; i < RFT_INSTRUMENTS_MAX; i++) begin
         rows[i][0] = '0;
         rows[i][1] = '0;
@@ -725,13 +728,27 @@ package rft_model_pkg;
       kill_frame(journal[0].frame);
     endfunction
 
+    // Counters 12 to 15 are also kept per frame, so that a bad end can tell how many of them
+    // it takes back
+    function void count_class(int k, int frame);
+      counters[k]++;
+      frames[frame].counted[k-RFT_CNT_APPLIED]++;
+    endfunction
+
+    // A rollback walked back over a classification of another frame's entry
+    function void take_back_entry(rft_model_entry_t e);
+      int k = (e.kind == KIND_SHADOW) ? RFT_CNT_SHADOW : RFT_CNT_APPLIED;
+      taken_back[k]++;
+      frames[e.frame].counted[k-RFT_CNT_APPLIED]--;
+    endfunction
+
     function void classify(rft_model_item_t it, int source);
       bit [31:0] s = it.msg.seq;
       int c = it.channel;
 
       // Until its first good frame a channel stages every message as ahead
       if (!ch_started[c]) begin
-        counters[RFT_CNT_AHEAD]++;
+        count_class(RFT_CNT_AHEAD, it.frame);
         staged.push_back(it);
         return;
       end
@@ -743,19 +760,19 @@ package rft_model_pkg;
       end
 
       if (s == ch_e[c]) begin
-        counters[RFT_CNT_APPLIED]++;
+        count_class(RFT_CNT_APPLIED, it.frame);
         ch_e[c] = s + 1;
         gap_timer[c] = 0;
         book_stage(it);
       end else if (seq_le(ch_c[c], s) && seq_lt(s, ch_e[c])) begin
         rft_model_entry_t e;
-        counters[RFT_CNT_SHADOW]++;
+        count_class(RFT_CNT_SHADOW, it.frame);
         e = new_entry(it, KIND_SHADOW);
         journal.push_back(e);
       end else if (seq_lt(s, ch_c[c])) begin
-        counters[RFT_CNT_DUPLICATE]++;
+        count_class(RFT_CNT_DUPLICATE, it.frame);
       end else begin
-        counters[RFT_CNT_AHEAD]++;
+        count_class(RFT_CNT_AHEAD, it.frame);
         if (frame_good(it.frame)) window_insert(it);
         else staged.push_back(it);
       end
@@ -961,6 +978,7 @@ package rft_model_pkg;
       r.decision_base = decision_number;
       r.has_seq = 0;
       r.max_seq = 0;
+      foreach (r.counted[k]) r.counted[k] = 0;
       frames[next_frame_id] = r;
       cur_frame[line] = next_frame_id;
       next_frame_id++;
@@ -1049,6 +1067,10 @@ package rft_model_pkg;
       retracts.push_back(r);
       counters[RFT_CNT_RETRACT]++;
       counters[RFT_CNT_ROLLBACK]++;
+      foreach (frames[id].counted[k]) begin
+        taken_back[RFT_CNT_APPLIED+k] += 32'(frames[id].counted[k]);
+        frames[id].counted[k] = 0;
+      end
 
       // Spreads whose latest job carried the tag are made again
       for (int s = 0; s < int'(cfg.spreads); s++) begin
@@ -1099,6 +1121,7 @@ package rft_model_pkg;
       for (int j = journal.size() - 1; j >= first; j--) begin
         rft_model_entry_t e = journal[j];
         int i = int'(e.msg.instrument);
+        if (e.frame != id) take_back_entry(e);
         if (e.kind == KIND_APPLIED) begin
           rows[i][e.msg.side] = e.saved;
           mark_spreads(e.channel, i);
@@ -1673,6 +1696,12 @@ package rft_model_pkg;
     function bit [31:0] counter(int k);
       flush();
       return counters[k];
+    endfunction
+
+    // The part of counter k (12 to 15) that a later bad end took back
+    function bit [31:0] counter_taken_back(int k);
+      flush();
+      return taken_back[k];
     endfunction
 
     // Decisions since the last call, as decision beats

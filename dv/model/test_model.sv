@@ -482,6 +482,9 @@ module test_model;
     check("E and C after rollback", e == 13 && c == 13 && m.journal_size() == 0);
     result = m.counter(RFT_CNT_ROLLBACK) == 1 && m.counter(RFT_CNT_RETRACT) == 1;
     check("rollback counted once", result);
+    result = m.counter_taken_back(RFT_CNT_APPLIED) == 3 &&
+        m.counter_taken_back(RFT_CNT_SHADOW) == 3 && m.counter(RFT_CNT_APPLIED) == 6;
+    check("A's applies and B's walked shadows are taken back", result);
     m.take_decision_records(dq);
     result = dq.size() == 1 && $signed(dq[0].price) == 62 && dq[0].tags == 0;
     check("the redone event decides again, untagged because B's frame had ended", result);
@@ -494,6 +497,7 @@ module test_model;
     result = m.counter(RFT_CNT_ROLLBACK) == 2 && m.counter(RFT_CNT_RETRACT) == 2;
     result &= m.counter(RFT_CNT_DUPLICATE) == 2 && m.journal_size() == 0;
     check("bad frame of duplicates: retract, nothing to undo", result);
+    check("its duplicates are taken back", m.counter_taken_back(RFT_CNT_DUPLICATE) == 2);
 
     // Duration cut: a message one cycle before the cut is never classified
     p.delete();

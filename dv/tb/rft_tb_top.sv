@@ -1090,7 +1090,9 @@ module rft_tb_top;
   // ------------------------------------------------------------------
 
   // Whether a late copy is a shadow or a duplicate depends on when C moves, so only the sum
-  // of counters 13 and 14 is compared. A test that fills a line queue or the snapshot buffer
+  // of counters 13 and 14 is compared. Counters 12 to 15 also depend on how long rollbacks
+  // take, so 12, 13 + 14 and 15 are each checked against the model's count and the part of it
+  // that later bad ends took back. A test that fills a line queue or the snapshot buffer
   // on purpose sets drops_expected: a copy lost to a full line queue is then counted in 18 or
   // 19 instead, and a snapshot frame dropped for lack of room in 39 instead of by its outcome,
   // which such tests keep to ignored snapshots (29). Those counters are then compared as sums.
@@ -1233,13 +1235,38 @@ module rft_tb_top;
     if (block_sum != model_sum) fail($sformatf("%s %0d, model %0d", what, block_sum, model_sum));
   endtask
 
+  // The block's sum must lie between the model's sum less what bad ends took back and the
+  // model's sum, because a rollback that takes time can only leave out classifications
+  task automatic compare_bound(int counters[$], string what);
+    bit [31:0] data;
+    bit [31:0] block_sum;
+    bit [31:0] model_sum;
+    bit [31:0] taken_sum;
+    block_sum = 0;
+    model_sum = 0;
+    taken_sum = 0;
+    foreach (counters[i]) begin
+      reg_read(16'(RFT_REG_COUNTER_BASE + 4 * counters[i]), data);
+      block_sum += data;
+      model_sync();
+      model_sum += model.counter(counters[i]);
+      if (counters[i] >= RFT_CNT_APPLIED && counters[i] <= RFT_CNT_AHEAD)
+        taken_sum += model.counter_taken_back(counters[i]);
+    end
+    if (block_sum > model_sum || block_sum < model_sum - taken_sum)
+      fail($sformatf(
+           "%s %0d, model %0d of which %0d taken back", what, block_sum, model_sum, taken_sum));
+  endtask
+
   task automatic check_counters();
     bit [31:0] data;
+    compare_bound('{RFT_CNT_APPLIED}, "applies");
+    compare_bound('{RFT_CNT_AHEAD}, "ahead messages");
     if (drops_expected) begin
-      compare_sum(copy_drop_counters, "shadows, duplicates and line queue overflows");
+      compare_bound(copy_drop_counters, "shadows, duplicates and line queue overflows");
       compare_sum(ignored_drop_counters, "ignored snapshots and snapshot frames without room");
     end else begin
-      compare_sum(copy_counters, "shadows and duplicates");
+      compare_bound(copy_counters, "shadows and duplicates");
       compare_sum('{RFT_CNT_OVERFLOW_A}, "line queue overflows on A");
       compare_sum('{RFT_CNT_OVERFLOW_B}, "line queue overflows on B");
       compare_sum('{RFT_CNT_SNAP_IGNORED}, "ignored snapshots");
@@ -1247,7 +1274,7 @@ module rft_tb_top;
     end
     check_counter_relations();
     for (int k = 0; k < RFT_CNT_COUNT; k++) begin
-      if (timing_counter(k)) continue;
+      if (timing_counter(k) || k == RFT_CNT_APPLIED || k == RFT_CNT_AHEAD) continue;
       reg_read(16'(RFT_REG_COUNTER_BASE + 4 * k), data);
       if (verbose && data != 0) $display("[%0d] counter %0d = %0d", now, k, data);
       model_sync();
