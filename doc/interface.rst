@@ -357,9 +357,12 @@ A bad frame end on line A or B does the following.
    ended the frame), unless ``m_axis_dec_tready`` is low. While it is low, the
    retract can wait or be left out, as described under "Retracts under
    back-pressure".
-2. Until the rollback has finished, no spread job is issued, and every
-   decision whose tag for that line equals the retracted tag or comes after it
-   is dropped, including those already queued.
+2. Until the rollback has finished, no spread job is issued. Every decision
+   whose tag for that line equals the retracted tag is dropped, including
+   those already queued, until the line gives that tag to a new frame.
+   Decisions of the line's later frames are kept, even when a bad end comes
+   while they wait. A decision numbered before a new frame took the tag
+   belongs to the older frame, so it is not dropped if the new frame ends bad.
 3. The frame's messages that are still queued or staged are dropped.
 4. The journal is walked from the newest entry back to the frame's oldest
    entry. Applied entries are undone. Each channel's E rewinds to its oldest
@@ -471,10 +474,11 @@ that use it are then recomputed. The replay pool keeps 1,024 buffered
 incrementals. An entry that failed the integrity check retires into the pool
 like a buffered one. Undoing an entry that a replay converted, or an
 integrity failure during a replay, abandons the replay and raises F to C - 1.
-A journal entry that a replay converted retires as final and
-never goes to the replay pool. An applied or held entry of an instrument that
-is stale when it retires goes to the replay pool. When the pool is full the
-oldest entry is discarded, and if no replay
+An applied, held or converted entry of an instrument that is stale when it
+retires goes to the replay pool, except a converted entry whose replay is
+still running, which retires as final. So a later snapshot from before a
+converted entry replays it when the replay that converted it was abandoned.
+When the pool is full the oldest entry is discarded, and if no replay
 had used it, its channel's F rises to its sequence and any replay of its
 instrument is abandoned. A pool entry whose sequence has fallen more than
 2^30 behind its channel's C is discarded too and counted (k = 31). A replay
