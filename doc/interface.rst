@@ -373,10 +373,10 @@ A bad frame end on line A or B does the following.
    same range, discards the bad frame's entries and classifies every other
    entry again in order. A shadow of another line is then applied, which is
    how line B's copy takes over when line A's frame is bad. A bad end that
-   arrives while a rollback runs waits for that rollback to finish and is
-   then rolled back in turn. Until then its frame counts as open, so the
-   forward walk redoes its entries like any other, and its own rollback
-   takes them back afterwards.
+   arrives while a rollback runs is rolled back after it. The running
+   forward walk also discards that frame's entries that it reaches after
+   the bad end, and it redoes those it reached before. Its own rollback then
+   takes back what is left of the frame.
 5. Every spread that uses an instrument whose rows were undone is recomputed
    at its channel's next event end. Every spread whose latest job carried the
    retracted tag for that line is queued again once the rollback has
@@ -951,10 +951,12 @@ The value 4 (binary 100) is reserved and acts as -4.
 
 Counters 12 to 15 depend on how long rollbacks take. A message whose frame
 ends bad while the message still waits in its line queue, as it does during a
-rollback, is dropped before it is classified. Its own classification is then
-missing, and so are those that followed from it, such as the shadow of the
-other line's copy and the redo of entries behind it in the journal. Whether a
-late copy is a shadow or a duplicate also depends on when C moves.
+rollback, is dropped before it is classified. A bad end that arrives during a
+rollback costs its frame the entries that the forward walk has not yet
+reached. Their classifications are then missing, and so are those that
+followed from them, such as the shadow of the other line's copy and the redo
+of entries behind them in the journal. Whether a late copy is a shadow or a
+duplicate also depends on when C moves.
 
 We therefore state these counters against two figures of the same input. N is
 the count that the block would reach if every rollback finished in the cycle
