@@ -387,11 +387,21 @@ A bad frame end on line A or B does the following.
    it lacks the end-of-event flag. A channel with no applied message since
    reset is between events, and an expiry leaves the state as it was.
 
-Messages that arrive during a rollback wait in the line queues, and none is
-lost to a rollback. Each line queue holds 256 messages. The longest rollback
-walks the whole journal of 256 entries back and then forward, which takes
-about 520 cycles, and a line delivers at most one message every four cycles,
-so at most 130 messages wait per line.
+Messages that arrive during a rollback wait in the line queues. Each line
+queue holds 256 messages. The longest rollback walks the whole journal of 256
+entries back and then forward, which takes about 520 cycles, and a line
+delivers at most one message every four cycles, so at most 130 messages wait
+per line and none is lost to one rollback.
+
+A message that arrives while its line's head is occupied and whose sequence
+is already below C can only be dropped, so it is counted as a duplicate at
+once and takes no queue room. Copies of final messages therefore never fill a
+queue. A journal-full kill that comes right after a rollback starts a second
+walk while the first one's messages still wait, and window entries go ahead
+of the line heads in between. For example, two walks of 520 cycles with 130
+cycles between them can leave about 290 messages at or above C waiting on a
+line that delivers at full rate. Those past 256 are lost and counted as line
+queue overflows.
 
 After the rollback the books equal those that the good frames alone would
 have built. A frame with only shadow entries needs no undo and is just
@@ -951,7 +961,8 @@ The value 4 (binary 100) is reserved and acts as -4.
 
 Counters 12 to 15 depend on how long rollbacks take. A message whose frame
 ends bad while the message still waits in its line queue, as it does during a
-rollback, is dropped before it is classified. A bad end that arrives during a
+rollback, is dropped before it is classified, unless it was already counted
+as a duplicate on arrival. A bad end that arrives during a
 rollback costs its frame the entries that the forward walk has not yet
 reached. Their classifications are then missing, and so are those that
 followed from them, such as the shadow of the other line's copy and the redo
