@@ -215,12 +215,59 @@ task automatic test_rollback_overlap();
   check_all();
 endtask
 
+// A frame on the bad line that carries count messages and fails its checksum, with a wrong
+// quantity that the rollback must take out again, and its good copy on the other line delay
+// beats later
+task automatic queue_checksum_copy(int channel, int bad_line, int count, int gap, int delay);
+  rft_tb_frame frame;
+  rft_tb_frame bad;
+  frame = stim.incr_frame(channel);
+  bad = new;
+  bad.vlan = frame.vlan;
+  bad.dst_port = frame.dst_port;
+  bad.checksum_mode = CSUM_BAD;
+  for (int k = 0; k < count; k++) begin
+    rft_msg_t msg;
+    msg = stim.gen_random_op(4 * channel + urand(0, 3), k == count - 1);
+    frame.add(msg);
+    bad.add(msg);
+  end
+  bad.payload[19] = bad.payload[19] + 8'd50;
+  stim.align_lines();
+  void'(stim.queue_frame(bad_line, bad, 0, gap));
+  void'(stim.queue_frame(1 - bad_line, frame, 0, gap + delay));
+endtask
+
+// Line A's frame ends bad with its copy on B alongside, and a short frame on B follows at once
+// and ends bad too, while A's rollback may still run. Its copy on A comes after that bad end.
+// B's messages wait in the line queue during the rollback, and the block drops those still
+// waiting at B's bad end, where the model classifies them as they arrive. The gap before B's
+// frame steps through the rollback, so some runs drop a message.
+task automatic test_queue_drop();
+  bit [31:0] applies;
+  configure(1);
+  start_books();
+  for (int gap = 0; gap < 24; gap += 2) begin
+    queue_checksum_copy((gap / 2) % 4, 0, 4, 0, 0);
+    queue_checksum_copy((gap / 2 + 1) % 4, 1, 3, gap, 16);
+    wait_quiet();
+  end
+  check_all();
+  reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_APPLIED), applies);
+  model_sync();
+  $display("HIT %s seed=%0d build=%s applies %0d, model %0d of which %0d taken back", test_name,
+           seed, BUILD_NAME, applies, model.counter(RFT_CNT_APPLIED),
+           model.counter_taken_back(RFT_CNT_APPLIED));
+  if (applies == model.counter(RFT_CNT_APPLIED)) fail("no message was dropped from a line queue");
+endtask
+
 task automatic run_cover_test(string name);
   case (name)
     "window_drop": test_window_drop();
     "rollback_chain_a": test_rollback_chain(0);
     "rollback_chain_b": test_rollback_chain(1);
     "rollback_overlap": test_rollback_overlap();
+    "queue_drop": test_queue_drop();
     "random_long": test_random(40, 30, 3000);
     "stress_long": test_random(3, 70, 3000);
     default: fail($sformatf("unknown test %s", name));
