@@ -406,7 +406,9 @@ queue overflows.
 After the rollback the books equal those that the good frames alone would
 have built. A frame with only shadow entries needs no undo and is just
 discarded. If the journal fills, the frame that owns its oldest entry is
-treated as bad.
+treated as bad. Where that kill lands in the message stream depends on how
+far the line queues have drained, so the number of spread jobs after it, and
+with it the number of repeated equal decisions, is not fixed.
 
 A snapshot accepted for an instrument keeps its S until C passes it. While it
 is kept, a message for that instrument with a sequence at or below S, redone

@@ -1450,7 +1450,10 @@ module rft_tb_top;
     bit [31:0] coalesced;
     bit [31:0] dropped;
     bit [31:0] uncorrected;
+    bit [31:0] journal_kills;
     bit exact;
+    int repeats;
+    reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_JOURNAL_FULL), journal_kills);
     reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_COALESCED), coalesced);
     reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_DECISION_DROPPED), dropped);
     reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_ECC_UNCORRECTED), uncorrected);
@@ -1504,7 +1507,10 @@ module rft_tb_top;
       seen_number[index].push_back(decisions[i].number);
     end
 
-    // Each block decision consumes the next model decision of equal value
+    // Each block decision consumes the next model decision of equal value. After a journal-full
+    // kill the number of jobs depends on where the kill lands, so there a block decision that
+    // repeats the last one matched is taken as a repeat of it.
+    repeats = 0;
     for (int index = 0; index < 2 * RFT_SPREADS_MAX; index++) begin
       int next;
       bit [63:0] final_decision;
@@ -1512,6 +1518,15 @@ module rft_tb_top;
       for (int i = 0; i < seen[index].size(); i++) begin
         int found;
         found = -1;
+        if (journal_kills != 0 && next > 0 && (next == expected[index].size() ||
+            expected[index][next] != seen[index][i]) && expected[index][next-1] == seen[index][i])
+        begin
+          repeats++;
+          $display("REPEAT %s seed=%0d: decision %0d (%s) repeats model decision %0d", test_name,
+                   seed, seen_number[index][i], beat_text(seen[index][i]),
+                   expected_number[index][next-1]);
+          continue;
+        end
         for (int m = next; m < expected[index].size() && found < 0; m++)
         if (expected[index][m] == seen[index][i]) found = m;
         if (found < 0) begin
@@ -1573,6 +1588,9 @@ module rft_tb_top;
              )
              ));
     end
+    if (repeats > 0)
+      $display("REPEATS %s seed=%0d: %0d decisions taken as repeats after a journal-full kill",
+               test_name, seed, repeats);
   endtask
 
   localparam int LINE_RATE_ZERO[3] = '{RFT_CNT_OVERFLOW_A, RFT_CNT_OVERFLOW_B, RFT_CNT_COALESCED};
