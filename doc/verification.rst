@@ -232,7 +232,8 @@ Ten arms in ``rft_csr`` can never be taken in either build, because they
 guard an index past the build's number of channels, instruments or spreads
 and the shipped builds have the full numbers. They are not excluded yet.
 
-Three of the four bins that the earlier runs missed now have directed tests.
+Three of the four bins that the earlier runs missed were given directed tests,
+and two of them can no longer be reached (see below).
 ``window_drop`` fills the reorder windows of two channels with ahead
 messages up to E + 135, so the eight past E + 127 are dropped on each.
 ``rollback_chain_a`` and ``rollback_chain_b`` stop the classifier for about
@@ -240,10 +241,11 @@ messages up to E + 135, so the eight past E + 127 are dropped on each.
 rollback walks 251 entries. The held-back messages then refill the journal
 behind an open frame on the other line, which is treated as bad when the
 journal is full, and that rollback walks all 256 entries. Meanwhile the named
-line queues copies of applied messages at line rate, and 156 of them are lost
-in each build. A lost copy is counted as an overflow instead of a
-duplicate, so these two tests check the sum of counters 13, 14, 18 and 19
-against the model. Every other test compares counters 18 and 19 exactly.
+line sends copies of applied messages at line rate. They are below C, so each
+is counted as a duplicate on arrival and takes no queue room, and no message
+is lost. A line queue overflow now needs about 290 messages at or above C
+waiting through two walks, which no test sends, so the two overflow bins are
+holes again. Every test compares counters 18 and 19 exactly.
 
 Counters 12 to 15 depend on rollback timing, and the interface specification
 bounds them instead ("Counters", N - T to N). The model counts N as it
@@ -259,10 +261,7 @@ their book slot while windows drain (about 90 and 120 cycles), but the buffer
 of 256 did not fill. One rollback stops the snapshot decisions for at most
 about 520 cycles, in which the line delivers about 130 messages, and two
 rollbacks in a row leave a gap of about 130 cycles in which the buffer
-drains. A dropped frame is counted in 39 instead of by its snapshots'
-outcome, so the two chain tests compare counters 29 and 39 as a sum, which
-holds for the ignored snapshots that they send. Every other test compares
-both exactly.
+drains. Every test compares counters 29 and 39 exactly.
 
 ``squash_room`` fills the decision queue with decisions of a bad frame while
 ``m_axis_dec_tready`` is low, retracts them, and then sends live decisions,

@@ -166,7 +166,8 @@ task automatic prepare_copies(output rft_msg_t traffic[$]);
 endtask
 
 // The frame on the given line ends bad and its rollback walks 251 entries, while that line
-// queues the held-back messages and then copies of applied messages at line rate. After the
+// queues the held-back messages and then copies of applied messages at line rate. The copies
+// are below C, so they are counted as duplicates on arrival and never fill the queue. After the
 // rollback the held-back messages refill the journal behind the other line's open frame, which
 // is then treated as bad, and that rollback walks the whole journal. The windows drain after
 // each rollback. The snapshot line starts shortly before the first bad end with two snapshots
@@ -177,7 +178,6 @@ endtask
 task automatic test_rollback_chain(int line);
   rft_msg_t traffic[$];
   bit [31:0] snapshot_seq[2];
-  drops_expected = 1'b1;
   configure(1);
   enable_fillers();
   start_books();
@@ -195,7 +195,6 @@ task automatic test_rollback_chain(int line);
     void'(stim.queue_frame(LINE_SNAP, filler_snapshot(FILLER_BASE, snapshot_seq[0])));
   if (verbose) trace_rollbacks(1500);
   wait_quiet();
-  expect_hit(line ? RFT_CNT_OVERFLOW_B : RFT_CNT_OVERFLOW_A, "line queue overflows");
   check_all();
 endtask
 

@@ -1092,15 +1092,9 @@ module rft_tb_top;
   // Whether a late copy is a shadow or a duplicate depends on when C moves, so only the sum
   // of counters 13 and 14 is compared. Counters 12 to 15 also depend on how long rollbacks
   // take, so 12, 13 + 14 and 15 are each checked against the model's count and the part of it
-  // that later bad ends took back. A test that fills a line queue or the snapshot buffer
-  // on purpose sets drops_expected: a copy lost to a full line queue is then counted in 18 or
-  // 19 instead, and a snapshot frame dropped for lack of room in 39 instead of by its outcome,
-  // which such tests keep to ignored snapshots (29). Those counters are then compared as sums.
+  // that later bad ends took back.
   localparam int TIMING_COUNTERS[13] = '{13, 14, 16, 17, 18, 19, 29, 33, 34, 35, 36, 38, 39};
-  bit drops_expected = 1'b0;
   int copy_counters[$] = '{13, 14};
-  int copy_drop_counters[$] = '{13, 14, 18, 19};
-  int ignored_drop_counters[$] = '{29, 39};
 
   function automatic bit timing_counter(int k);
     foreach (TIMING_COUNTERS[i]) if (TIMING_COUNTERS[i] == k) return 1;
@@ -1262,16 +1256,11 @@ module rft_tb_top;
     bit [31:0] data;
     compare_bound('{RFT_CNT_APPLIED}, "applies");
     compare_bound('{RFT_CNT_AHEAD}, "ahead messages");
-    if (drops_expected) begin
-      compare_bound(copy_drop_counters, "shadows, duplicates and line queue overflows");
-      compare_sum(ignored_drop_counters, "ignored snapshots and snapshot frames without room");
-    end else begin
-      compare_bound(copy_counters, "shadows and duplicates");
-      compare_sum('{RFT_CNT_OVERFLOW_A}, "line queue overflows on A");
-      compare_sum('{RFT_CNT_OVERFLOW_B}, "line queue overflows on B");
-      compare_sum('{RFT_CNT_SNAP_IGNORED}, "ignored snapshots");
-      compare_sum('{RFT_CNT_SNAP_NO_ROOM}, "snapshot frames without room");
-    end
+    compare_bound(copy_counters, "shadows and duplicates");
+    compare_sum('{RFT_CNT_OVERFLOW_A}, "line queue overflows on A");
+    compare_sum('{RFT_CNT_OVERFLOW_B}, "line queue overflows on B");
+    compare_sum('{RFT_CNT_SNAP_IGNORED}, "ignored snapshots");
+    compare_sum('{RFT_CNT_SNAP_NO_ROOM}, "snapshot frames without room");
     check_counter_relations();
     for (int k = 0; k < RFT_CNT_COUNT; k++) begin
       if (timing_counter(k) || k == RFT_CNT_APPLIED || k == RFT_CNT_AHEAD) continue;
