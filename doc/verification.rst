@@ -268,7 +268,11 @@ drains. Every test compares counters 29 and 39 exactly.
 none of which may be dropped. ``bad_copy_storm`` sends 220 bad frames back to
 back on line A, each with a good copy on line B two beats later, and
 compares applies less shadows and duplicates, because the specification
-lets counters 12 to 15 depend on rollback timing. ``fault_mix`` mixes
+lets counters 12 to 15 depend on rollback timing. ``queue_drop`` ends a
+short frame on line B bad while line A's rollback runs, with B's copy on A
+after the bad end, for twelve gaps across the rollback. The block drops some
+of B's messages from the line queue and makes 133 applies against the
+model's 144, of which 60 are taken back. ``fault_mix`` mixes
 every fault type of the specification over 3,000 events under back-pressure
 on both output ports. The scoreboard also checks the relations among
 counters 33, 35, 36 and 38 and the decision port that hold whatever the
