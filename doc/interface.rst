@@ -372,7 +372,11 @@ A bad frame end on line A or B does the following.
    instrument stale since. The walk then goes forward over the
    same range, discards the bad frame's entries and classifies every other
    entry again in order. A shadow of another line is then applied, which is
-   how line B's copy takes over when line A's frame is bad.
+   how line B's copy takes over when line A's frame is bad. A bad end that
+   arrives while a rollback runs is rolled back after it. The running
+   forward walk also discards that frame's entries that it reaches after
+   the bad end, and it redoes those it reached before. Its own rollback then
+   takes back what is left of the frame.
 5. Every spread that uses an instrument whose rows were undone is recomputed
    at its channel's next event end. Every spread whose latest job carried the
    retracted tag for that line is queued again once the rollback has
@@ -402,7 +406,9 @@ queue overflows.
 After the rollback the books equal those that the good frames alone would
 have built. A frame with only shadow entries needs no undo and is just
 discarded. If the journal fills, the frame that owns its oldest entry is
-treated as bad.
+treated as bad. Where that kill lands in the message stream depends on how
+far the line queues have drained, so the number of spread jobs after it, and
+with it the number of repeated equal decisions, is not fixed.
 
 A snapshot accepted for an instrument keeps its S until C passes it. While it
 is kept, a message for that instrument with a sequence at or below S, redone
@@ -901,13 +907,15 @@ The value 4 (binary 100) is reserved and acts as -4.
    * - 9, 10, 11
      - malformed messages on lines A, B and snapshot
    * - 12
-     - applies
+     - applies, counted again each time a rollback's forward walk applies an
+       entry again, and for a message drained from a reorder window
    * - 13
      - shadows
    * - 14
      - duplicates dropped
    * - 15
-     - ahead messages
+     - ahead messages, counted again each time a rollback's forward walk finds
+       an entry ahead
    * - 16
      - gaps (gap timer starts)
    * - 17
@@ -953,13 +961,31 @@ The value 4 (binary 100) is reserved and acts as -4.
    * - 39
      - good snapshot frames dropped because the snapshot buffer had no room
 
-A message whose frame ends bad while the message still waits in its line queue,
-as it does during a rollback, is dropped before it is classified, unless it
-was already counted as a duplicate on arrival. Counters 12, 13 and 14
-therefore depend on how long rollbacks take. When the other line's
-copy of such a message arrives later, it is applied instead of being shadowed
-and then redone, so applies less shadows and duplicates comes out the same
-either way.
+Counters 12 to 15 depend on how long rollbacks take. A message whose frame
+ends bad while the message still waits in its line queue, as it does during a
+rollback, is dropped before it is classified, unless it was already counted
+as a duplicate on arrival. A bad end that arrives during a
+rollback costs its frame the entries that the forward walk has not yet
+reached. Their classifications are then missing, and so are those that
+followed from them, such as the shadow of the other line's copy and the redo
+of entries behind them in the journal. Whether a late copy is a shadow or a
+duplicate also depends on when C moves.
+
+We therefore state these counters against two figures of the same input. N is
+the count that the block would reach if every rollback finished in the cycle
+of its verdict. T is the part of N that later bad ends take back: every
+classification of a message of a frame that ends bad or is treated as bad,
+and every classification of another frame's journal entry that a rollback
+walks back over. Counter 12, the sum of counters 13 and 14, and counter 15
+each lie between N - T and N. Without bad frames T is zero, so the counts are
+exact.
+
+For example, line A's frame carries sequences 7 and 8 while a rollback runs,
+and it ends bad before the rollback has finished. Line B's copy of 7 and 8
+follows after A's bad end. With instant rollbacks A's 7 and 8 are applied and
+undone, and B's copy is applied, so N is 4 and T is 2 for counter 12. The
+block counts 2, 3 or 4, depending on how many of A's messages left the line
+queue before the bad end.
 
 Where requests meet
 -------------------

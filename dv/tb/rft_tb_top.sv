@@ -1090,15 +1090,11 @@ module rft_tb_top;
   // ------------------------------------------------------------------
 
   // Whether a late copy is a shadow or a duplicate depends on when C moves, so only the sum
-  // of counters 13 and 14 is compared. A test that fills a line queue or the snapshot buffer
-  // on purpose sets drops_expected: a copy lost to a full line queue is then counted in 18 or
-  // 19 instead, and a snapshot frame dropped for lack of room in 39 instead of by its outcome,
-  // which such tests keep to ignored snapshots (29). Those counters are then compared as sums.
+  // of counters 13 and 14 is compared. Counters 12 to 15 also depend on how long rollbacks
+  // take, so 12, 13 + 14 and 15 are each checked against the model's count and the part of it
+  // that later bad ends took back.
   localparam int TIMING_COUNTERS[13] = '{13, 14, 16, 17, 18, 19, 29, 33, 34, 35, 36, 38, 39};
-  bit drops_expected = 1'b0;
   int copy_counters[$] = '{13, 14};
-  int copy_drop_counters[$] = '{13, 14, 18, 19};
-  int ignored_drop_counters[$] = '{29, 39};
 
   function automatic bit timing_counter(int k);
     foreach (TIMING_COUNTERS[i]) if (TIMING_COUNTERS[i] == k) return 1;
@@ -1233,21 +1229,41 @@ module rft_tb_top;
     if (block_sum != model_sum) fail($sformatf("%s %0d, model %0d", what, block_sum, model_sum));
   endtask
 
+  // The block's sum must lie between the model's sum less what bad ends took back and the
+  // model's sum, because a rollback that takes time can only leave out classifications
+  task automatic compare_bound(int counters[$], string what);
+    bit [31:0] data;
+    bit [31:0] block_sum;
+    bit [31:0] model_sum;
+    bit [31:0] taken_sum;
+    block_sum = 0;
+    model_sum = 0;
+    taken_sum = 0;
+    foreach (counters[i]) begin
+      reg_read(16'(RFT_REG_COUNTER_BASE + 4 * counters[i]), data);
+      block_sum += data;
+      model_sync();
+      model_sum += model.counter(counters[i]);
+      if (counters[i] >= RFT_CNT_APPLIED && counters[i] <= RFT_CNT_AHEAD)
+        taken_sum += model.counter_taken_back(counters[i]);
+    end
+    if (block_sum > model_sum || block_sum < model_sum - taken_sum)
+      fail($sformatf(
+           "%s %0d, model %0d of which %0d taken back", what, block_sum, model_sum, taken_sum));
+  endtask
+
   task automatic check_counters();
     bit [31:0] data;
-    if (drops_expected) begin
-      compare_sum(copy_drop_counters, "shadows, duplicates and line queue overflows");
-      compare_sum(ignored_drop_counters, "ignored snapshots and snapshot frames without room");
-    end else begin
-      compare_sum(copy_counters, "shadows and duplicates");
-      compare_sum('{RFT_CNT_OVERFLOW_A}, "line queue overflows on A");
-      compare_sum('{RFT_CNT_OVERFLOW_B}, "line queue overflows on B");
-      compare_sum('{RFT_CNT_SNAP_IGNORED}, "ignored snapshots");
-      compare_sum('{RFT_CNT_SNAP_NO_ROOM}, "snapshot frames without room");
-    end
+    compare_bound('{RFT_CNT_APPLIED}, "applies");
+    compare_bound('{RFT_CNT_AHEAD}, "ahead messages");
+    compare_bound(copy_counters, "shadows and duplicates");
+    compare_sum('{RFT_CNT_OVERFLOW_A}, "line queue overflows on A");
+    compare_sum('{RFT_CNT_OVERFLOW_B}, "line queue overflows on B");
+    compare_sum('{RFT_CNT_SNAP_IGNORED}, "ignored snapshots");
+    compare_sum('{RFT_CNT_SNAP_NO_ROOM}, "snapshot frames without room");
     check_counter_relations();
     for (int k = 0; k < RFT_CNT_COUNT; k++) begin
-      if (timing_counter(k)) continue;
+      if (timing_counter(k) || k == RFT_CNT_APPLIED || k == RFT_CNT_AHEAD) continue;
       reg_read(16'(RFT_REG_COUNTER_BASE + 4 * k), data);
       if (verbose && data != 0) $display("[%0d] counter %0d = %0d", now, k, data);
       model_sync();
@@ -1423,7 +1439,10 @@ module rft_tb_top;
     bit [31:0] coalesced;
     bit [31:0] dropped;
     bit [31:0] uncorrected;
+    bit [31:0] journal_kills;
     bit exact;
+    int repeats;
+    reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_JOURNAL_FULL), journal_kills);
     reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_COALESCED), coalesced);
     reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_DECISION_DROPPED), dropped);
     reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_ECC_UNCORRECTED), uncorrected);
@@ -1477,7 +1496,10 @@ module rft_tb_top;
       seen_number[index].push_back(decisions[i].number);
     end
 
-    // Each block decision consumes the next model decision of equal value
+    // Each block decision consumes the next model decision of equal value. After a journal-full
+    // kill the number of jobs depends on where the kill lands, so there a block decision that
+    // repeats the last one matched is taken as a repeat of it.
+    repeats = 0;
     for (int index = 0; index < 2 * RFT_SPREADS_MAX; index++) begin
       int next;
       bit [63:0] final_decision;
@@ -1485,6 +1507,15 @@ module rft_tb_top;
       for (int i = 0; i < seen[index].size(); i++) begin
         int found;
         found = -1;
+        if (journal_kills != 0 && next > 0 && (next == expected[index].size() ||
+            expected[index][next] != seen[index][i]) && expected[index][next-1] == seen[index][i])
+        begin
+          repeats++;
+          $display("REPEAT %s seed=%0d: decision %0d (%s) repeats model decision %0d", test_name,
+                   seed, seen_number[index][i], beat_text(seen[index][i]),
+                   expected_number[index][next-1]);
+          continue;
+        end
         for (int m = next; m < expected[index].size() && found < 0; m++)
         if (expected[index][m] == seen[index][i]) found = m;
         if (found < 0) begin
@@ -1546,6 +1577,9 @@ module rft_tb_top;
              )
              ));
     end
+    if (repeats > 0)
+      $display("REPEATS %s seed=%0d: %0d decisions taken as repeats after a journal-full kill",
+               test_name, seed, repeats);
   endtask
 
   localparam int LINE_RATE_ZERO[3] = '{RFT_CNT_OVERFLOW_A, RFT_CNT_OVERFLOW_B, RFT_CNT_COALESCED};
