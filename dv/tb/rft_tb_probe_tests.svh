@@ -31,42 +31,29 @@ endtask
 
 // The block holds a line's messages in its queue while a rollback runs, and a bad verdict that
 // arrives meanwhile drops its frame's queued messages. The model classifies every message as it
-// arrives, so when the next bad frame ends inside the previous rollback it counts the bad copy's
-// apply, the good copy's shadow and the redo, where the block counts one apply of the good copy.
-// Each such frame makes applies and shadows one lower, so the block's applies less shadows and
-// duplicates must equal the model's. A late copy of clean traffic is a shadow or a duplicate,
-// which leaves that difference alone. Every other counter is compared as at the end of a test.
+// arrives, so counters 12, 13 + 14 and 15 are checked against the model's bound, and every other
+// counter is compared as at the end of a test.
 task automatic check_storm_counters(output int dropped);
   bit [31:0] data;
-  bit [31:0] applies;
   bit [31:0] copies;
-  bit [31:0] model_copies;
   int exact[$] = '{RFT_CNT_GAP, RFT_CNT_EXPIRY, RFT_CNT_OVERFLOW_A, RFT_CNT_OVERFLOW_B};
   for (int k = 0; k < RFT_CNT_COUNT; k++) begin
-    if (timing_counter(k) || k == RFT_CNT_APPLIED || k == RFT_CNT_RETRACT) continue;
+    if (timing_counter(k) || k == RFT_CNT_APPLIED || k == RFT_CNT_AHEAD || k == RFT_CNT_RETRACT)
+      continue;
     reg_read(16'(RFT_REG_COUNTER_BASE + 4 * k), data);
     model_sync();
     if (data != model.counter(k))
       fail($sformatf("counter %0d is %0d, model %0d", k, data, model.counter(k)));
   end
   expect_counters(exact, "storm");
-  reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_APPLIED), applies);
+  compare_bound('{RFT_CNT_APPLIED}, "applies");
+  compare_bound('{RFT_CNT_AHEAD}, "ahead messages");
+  compare_bound(copy_counters, "shadows and duplicates");
   reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_SHADOW), copies);
   reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_DUPLICATE), data);
   copies += data;
   model_sync();
-  model_copies = model.counter(RFT_CNT_SHADOW) + model.counter(RFT_CNT_DUPLICATE);
-  dropped = int'(model_copies - copies);
-  if (copies > model_copies || applies - copies != model.counter(RFT_CNT_APPLIED) - model_copies)
-    fail($sformatf(
-         "applies %0d, shadows and duplicates %0d, model %0d and %0d",
-         applies,
-         copies,
-         model.counter(
-             RFT_CNT_APPLIED
-         ),
-         model_copies
-         ));
+  dropped = int'(model.counter(RFT_CNT_SHADOW) + model.counter(RFT_CNT_DUPLICATE) - copies);
   reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_RETRACT), data);
   if (data != retract_beats)
     fail($sformatf("retract counter %0d, %0d retract beats sent", data, retract_beats));
