@@ -183,7 +183,9 @@ cases in that document.
        retires while the replay still runs, so it goes to the pool and is
        applied a second time.
      - critical
-     - A converted entry retires as final and never goes to the pool.
+     - A converted entry retires as final while its replay still runs
+       unfailed, and never goes to the pool then (DR-30 covers an abandoned
+       replay).
      - Murphi ``protocol_errors``, ``rft_book`` unit test ``journal_replay``
        (converted entries retire without a pool push), ``replay_into_journal``
    * - DR-19
@@ -286,3 +288,32 @@ cases in that document.
        with frames at least 10 cycles apart, where it passes to depth 30.
      - Bounded proof at 2-bit tags (outside ``make formal``), ``make formal``
        ``arb_journal``
+   * - DR-30
+     - A replay converts entries of an instrument and is then abandoned by a
+       bad end that undoes one of them. The good converted entries retired
+       as final, so a later snapshot from before them replayed without them
+       and the book missed their updates.
+     - critical
+     - A converted entry of an instrument that is stale when it retires goes
+       to the replay pool, unless the replay that converted it still runs
+       unfailed.
+     - ``converted_retire`` (abandoned by an undo and by an integrity
+       failure), ``rft_book`` unit test ``journal_replay``
+   * - DR-31
+     - Bad frames and good frames alternate closely on one line. The squash
+       window dropped every decision of the line at or after its base tag,
+       so the good frames' decisions were lost.
+     - major
+     - Each line keeps a bad flag per frame tag, set by the bad end and
+       cleared when a new frame takes the tag, and only decisions whose tag
+       is flagged are dropped.
+     - ``squash_good``, ``bad_copy_storm``, ``squash_room``
+   * - DR-32
+     - A journal-full kill follows a rollback while a line sends copies of
+       messages already final. The copies waited in the line queue through
+       both walks, and 98 to 156 per line were lost to a full queue.
+     - major
+     - A line message below C of its channel is counted as a duplicate on
+       arrival and takes no queue room.
+     - ``rollback_chain_a``, ``rollback_chain_b`` (no message lost, every
+       counter compared)
