@@ -296,6 +296,20 @@ staged as ahead. A snapshot accepted before that starts the channel from its S
 (C = E = S + 1 and F = R = S). A channel never starts from zero, and a
 corrupted sequence in a frame that ends bad cannot start it.
 
+Exactly one of the two starts a channel. The frame's good end takes effect two
+cycles after its ``tlast`` beat. A snapshot takes effect when it is decided,
+which is m + 4 cycles after its ``tlast`` beat for a snapshot of m messages
+(header included) when nothing holds it back, and later when an earlier
+snapshot, a rollback or the write slot keeps it waiting. The snapshot starts
+the channel when it is decided before the cycle in which the frame's end takes
+effect. Otherwise the frame starts the channel, and the snapshot is then judged
+as on a started channel by the rules under "Snapshot acceptance". A frame end
+that comes after the snapshot start leaves the channel alone, and its messages
+are taken against the E that the snapshot gave. For example, a snapshot of
+seven messages whose ``tlast`` beat comes 10 cycles before that of the
+channel's first good frame starts the channel, and one that comes 9 cycles
+before finds the channel started.
+
 Messages from both lines are merged, the older first and line A on a tie, and
 classified at one message per cycle:
 
