@@ -260,7 +260,8 @@ both are high.
    * - ``rewind_valid``, ``rewind``
      - a rollback undid ``rewind.seq``: E becomes it, but not below R + 1
    * - ``start_valid``, ``start``
-     - a snapshot started a channel: C = E = seq + 1, F = R = seq
+     - a snapshot starts a channel: C = E = seq + 1, F = R = seq. It is
+       dropped when the channel has already started.
    * - ``floor_raise_valid``, ``floor_raise_channel``, ``floor_raise_seq``
      - F rises to the smaller of ``floor_raise_seq`` and C - 1: C - 1 when an
        instrument of the channel went stale, the sequence of an unconsumed
@@ -535,6 +536,17 @@ so the queue can never fill. Replays run one at a time from the queue head.
 Each walks the instrument's pool list and then follows the instrument's
 chain in the journal, as described below. In the book a snapshot write takes a free slot ahead of a
 replay, so that a long replay never holds decisions back.
+
+A snapshot that finds its channel not started is a start, and we only ask
+for it. ``rft_recov`` decides from the registered started bit, so the
+channel's first good frame can start it in ``rft_arb_channels`` in the very
+cycle of the decision. The start goes out on ``start_valid`` a cycle later,
+and in that cycle both units look at the same started bit. When it is set,
+the arbiter drops the start, ``rft_recov`` goes back to idle without writing
+and decides the snapshot again as on a started channel. When it is clear,
+the start lands, and a first good frame that ends in that cycle leaves the
+channel alone. A start therefore reaches the book a cycle later than an
+ordinary accept.
 
 A gap expiry on the channel or a stale request for the instrument cancels a
 replay. The running one is abandoned at once. A queued one is marked and

@@ -271,13 +271,8 @@ module rft_arb
 
     // Copies of final messages
     // A message below C is counted as a duplicate on arrival and takes no queue
-    // room, because C never moves back on a started channel. A snapshot start can
-    // still land on a channel that its first good frame started a cycle earlier,
-    // so a message meeting a start is left to the classifier.
-    logic start_here;
-
-    assign start_here = start_valid && start.channel == line_msg[line].channel;
-    assign final_copy[line] = line_flags.started && line_flags.below_commit && !start_here;
+    // room, because C never moves back on a started channel.
+    assign final_copy[line] = line_flags.started && line_flags.below_commit;
     assign entry_duplicate[line] = line_valid[line] && !bypass[line] && final_copy[line];
     assign arrival_dead = queue_out_valid[line] ?
         dead_next[line][queue_out[line].msg.tag[TAG_W-1:0]] :

@@ -131,6 +131,8 @@ module rft_arb_channels
   seq_t [CHANNELS-1:0]      good_max_next;
   logic [CHANNELS-1:0]      first_good;
   seq_t [CHANNELS-1:0]      first_seq;
+  logic [CHANNELS-1:0]      start_here;
+  logic [CHANNELS-1:0]      snapshot_start;
 
   // A channel starts from the lowest sequence of its first frame that ends
   // good. Its messages were classified ahead, and the reorder window brings
@@ -151,9 +153,15 @@ module rft_arb_channels
     end
   end
 
+  // Exactly one start per channel. A snapshot start is dropped on a channel
+  // that its first good frame started a cycle earlier, and rft_recov sees the
+  // same started bit in that cycle and decides the snapshot again. A first
+  // good frame that ends in the cycle of a snapshot start leaves it alone.
   always_comb begin
     for (int unsigned c = 0; c < CHANNELS; c++) begin
-      first_good[c] = !started[c] && (good_end[c] != '0);
+      start_here[c] = start_valid && start.channel == RFT_CHANNEL_W'(c);
+      snapshot_start[c] = start_here[c] && !started[c];
+      first_good[c] = !started[c] && (good_end[c] != '0) && !start_here[c];
       first_seq[c] = (good_end[c][1] && (!good_end[c][0] || min_b_first)) ? frame_min[1] :
           frame_min[0];
     end
@@ -215,7 +223,7 @@ module rft_arb_channels
     expire = '0;
     for (int unsigned c = 0; c < CHANNELS; c++) begin
       channel_busy[c] = (take && pick_channel == RFT_CHANNEL_W'(c)) ||
-          (start_valid && start.channel == RFT_CHANNEL_W'(c)) ||
+          snapshot_start[c] ||
           (retire_valid && retire.channel == RFT_CHANNEL_W'(c)) ||
           (rewind_valid && rewind.channel == RFT_CHANNEL_W'(c)) ||
           (floor_raise_valid && floor_raise_channel == RFT_CHANNEL_W'(c));
@@ -354,8 +362,7 @@ module rft_arb_channels
       r_next = rewind_floor[c];
       s_next = started[c];
       drag_limit = commit[c] - DRAG_DISTANCE;
-      floors_written = first_good[c] ||
-            (start_valid && start.channel == RFT_CHANNEL_W'(c)) ||
+      floors_written = first_good[c] || snapshot_start[c] ||
             (floor_raise_valid && floor_raise_channel == RFT_CHANNEL_W'(c)) || expire[c];
 
       // Apply, or the first frame that ended good
@@ -370,7 +377,7 @@ module rft_arb_channels
       end
 
       // Snapshot start
-      if (start_valid && start.channel == RFT_CHANNEL_W'(c)) begin
+      if (snapshot_start[c]) begin
         s_next = 1'b1;
         c_next = start.seq[SEQ_W-1:0] + 1'b1;
         e_next = start.seq[SEQ_W-1:0] + 1'b1;
@@ -450,8 +457,7 @@ module rft_arb_channels
       for (int unsigned c = 0; c < CHANNELS; c++) begin
         expected_stepped[c] <= picked[c] && is_apply;
         commit_retired[c] <= retire_moves[c];
-        disturbed[c] <= first_good[c] || expire[c] ||
-            (start_valid && start.channel == RFT_CHANNEL_W'(c)) ||
+        disturbed[c] <= first_good[c] || expire[c] || snapshot_start[c] ||
             (rewind_valid && rewind.channel == RFT_CHANNEL_W'(c));
       end
     end
@@ -502,12 +508,23 @@ module rft_arb_channels
       );
     endproperty
     property commit_forward;
-      @(posedge clk) disable iff (!rst_n)
-          started[c] && !(start_valid && start.channel == RFT_CHANNEL_W'(c)) |=> !seq_lt(
+      @(posedge clk) disable iff (!rst_n) started[c] |=> !seq_lt(
           commit[c], $past(commit[c])
       );
     endproperty
+    property start_unstarted;
+      @(posedge clk) disable iff (!rst_n) snapshot_start[c] |-> !started[c] && !first_good[c];
+    endproperty
+    property start_once;
+      @(posedge clk) disable iff (!rst_n) started[c] |-> !first_good[c] && !snapshot_start[c];
+    endproperty
+    property started_kept;
+      @(posedge clk) disable iff (!rst_n) started[c] |=> started[c];
+    endproperty
     assert property (commit_not_past_expected);
+    assert property (start_unstarted);
+    assert property (start_once);
+    assert property (started_kept);
     assert property (floors_not_past_commit);
     assert property (commit_forward);
   end

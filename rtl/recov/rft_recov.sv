@@ -78,8 +78,9 @@ module rft_recov
   // for frame ends and the write wait is enough, rounded up to a power of two.
   localparam int unsigned SNAP_DEPTH = 2 ** $clog2(CFG.journal_depth / 2 + 32);
 
-  typedef enum logic {
+  typedef enum logic [1:0] {
     ACCEPT_IDLE,
+    ACCEPT_START,
     ACCEPT_WRITE
   } accept_state_e;
 
@@ -140,6 +141,7 @@ module rft_recov
   logic                            take_ahead;
   logic                            take_journal;
   logic                            take_accept;
+  logic                            start_refused;
   logic                            snap_written;
   logic                            write_lost_now;
   logic                            accept_lost;
@@ -181,8 +183,13 @@ module rft_recov
     end
   end
 
-  assign snap_written = snap_write_valid && snap_write_ready;
-  assign done_ready   = (decide && !take_start && !take_accept) || snap_written;
+  // A start is only asked for. The channel may have been started by its
+  // first good frame in the cycle of the decision, and rft_arb drops the start
+  // then. Both units read the same started bit in the cycle of start_valid, so
+  // a refused start goes back to idle and the snapshot is decided again.
+  assign start_refused = accept_state == ACCEPT_START && snap_started;
+  assign snap_written  = snap_write_valid && snap_write_ready;
+  assign done_ready    = (decide && !take_start && !take_accept) || snap_written;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,7 +201,11 @@ module rft_recov
       start.channel <= done_channel;
       start.seq <= done_seq;
       case (accept_state)
-        ACCEPT_IDLE: if (take_start || take_accept) accept_state <= ACCEPT_WRITE;
+        ACCEPT_IDLE: begin
+          if (take_start) accept_state <= ACCEPT_START;
+          else if (take_accept) accept_state <= ACCEPT_WRITE;
+        end
+        ACCEPT_START: accept_state <= start_refused ? ACCEPT_IDLE : ACCEPT_WRITE;
         default: if (snap_written) accept_state <= ACCEPT_IDLE;
       endcase
     end
@@ -219,8 +230,8 @@ module rft_recov
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) accept_lost <= 1'b0;
-    else if (snap_written) accept_lost <= 1'b0;
-    else if (write_lost_now && (take_start || take_accept || accept_state == ACCEPT_WRITE)) begin
+    else if (snap_written || start_refused) accept_lost <= 1'b0;
+    else if (write_lost_now && (take_start || take_accept || accept_state != ACCEPT_IDLE)) begin
       accept_lost <= 1'b1;
     end
   end
@@ -569,7 +580,16 @@ module rft_recov
   property change_reported;
     @(posedge clk) disable iff (!rst_n) stale_map != stale_next |=> unreported != '0;
   endproperty
+  property start_asked;
+    @(posedge clk) disable iff (!rst_n) start_valid |-> accept_state == ACCEPT_START &&
+        start.channel == done_channel;
+  endproperty
+  property refused_unwritten;
+    @(posedge clk) disable iff (!rst_n) start_refused |=> accept_state == ACCEPT_IDLE && done_valid;
+  endproperty
   assert property (snap_write_held);
+  assert property (start_asked);
+  assert property (refused_unwritten);
   assert property (one_outcome);
   assert property (change_reported);
 `endif
