@@ -1096,6 +1096,10 @@ module rft_tb_top;
   localparam int TIMING_COUNTERS[13] = '{13, 14, 16, 17, 18, 19, 29, 33, 34, 35, 36, 38, 39};
   int copy_counters[$] = '{13, 14};
 
+  // Set by a test whose line messages meet a snapshot decision. The model commits a snapshot at
+  // its tlast beat and the block when it has checked it, so counters 13 to 15 are not compared.
+  bit classes_by_timing = 0;
+
   function automatic bit timing_counter(int k);
     foreach (TIMING_COUNTERS[i]) if (TIMING_COUNTERS[i] == k) return 1;
     return 0;
@@ -1255,8 +1259,10 @@ module rft_tb_top;
   task automatic check_counters();
     bit [31:0] data;
     compare_bound('{RFT_CNT_APPLIED}, "applies");
-    compare_bound('{RFT_CNT_AHEAD}, "ahead messages");
-    compare_bound(copy_counters, "shadows and duplicates");
+    if (!classes_by_timing) begin
+      compare_bound('{RFT_CNT_AHEAD}, "ahead messages");
+      compare_bound(copy_counters, "shadows and duplicates");
+    end
     compare_sum('{RFT_CNT_OVERFLOW_A}, "line queue overflows on A");
     compare_sum('{RFT_CNT_OVERFLOW_B}, "line queue overflows on B");
     compare_sum('{RFT_CNT_SNAP_IGNORED}, "ignored snapshots");
@@ -1693,6 +1699,7 @@ module rft_tb_top;
   `include "rft_tb_ratio_tests.svh"
   `include "rft_tb_recovery_tests.svh"
   `include "rft_tb_probe_tests.svh"
+  `include "rft_tb_race_tests.svh"
 `ifndef RFT_TB_NETLIST
   `include "rft_tb_cover.svh"
 `endif
@@ -1725,6 +1732,7 @@ module rft_tb_top;
       bit handled;
       run_ratio_test(test_name, handled);
       if (!handled) run_probe_test(test_name, handled);
+      if (!handled) run_race_test(test_name, handled);
       if (!handled) run_test(test_name);
     end
     $write("WORST %s seed=%0d build=%s first_decision=%0d decision=%0d (%0d measured) ", test_name,
