@@ -251,9 +251,27 @@ Counters 12 to 15 depend on rollback timing, and the interface specification
 bounds them instead ("Counters", N - T to N). The model counts N as it
 classifies, and it adds to T every classification of a frame that it kills
 and every classification of another frame's entry that a rollback walks back
-over. Every test checks counter 12, the sum of 13 and 14, and counter 15
-against that range, and the range is a single value in a test without bad
-frames.
+over. Every test checks counter 12 against that range, and every test except
+``start_race`` also checks the sum of 13 and 14 and counter 15. The range is
+a single value in a test without bad frames.
+
+``start_race`` starts channel 0 after each reset with both a snapshot of
+seven messages and a frame on line A, and it moves the snapshot's ``tlast``
+from 12 cycles before the frame's ``tlast`` to 6 cycles after it. Line B
+carries the frame again 8 cycles later. The snapshot has S = s - 1, where s
+is the frame's lowest sequence, so either start gives the same books,
+ladders and decisions, and these are compared with the model. The model
+commits a snapshot at its ``tlast`` beat, whereas the block does so only
+after checking it, so the frame's last messages are ahead in the block and
+applied in the model. For that reason the test leaves counters 13 to 15
+out. A probe of the block's start signals prints how often a snapshot start
+met a channel that had already started and how often it met a first good
+end in the same cycle. On both builds each case occurred once (at 9 and at
+10 cycles before), and none of the other snapshot and line tests that were
+run with it (``snapshot_cases``, ``snapshot_headers``, ``start_bad_first``,
+``snap64``, ``replay256``, ``startup``, ``random_faults``, ``stress``,
+``ab_dup``, ``gap_expiry``, ``window_drop``, ``line_rate``, ``fanout3``)
+reached either case.
 
 A snapshot frame dropped for lack of room (counter 39) has not been reached.
 The same tests send snapshots throughout, and two accepted snapshots wait for
