@@ -317,3 +317,14 @@ cases in that document.
        arrival and takes no queue room.
      - ``rollback_chain_a``, ``rollback_chain_b`` (no message lost, every
        counter compared)
+   * - DR-33
+     - A snapshot is decided as a channel start in the cycle in which the
+       channel's first good frame starts it. The start then landed on a
+       started channel and moved C back.
+     - major
+     - The arbiter drops a snapshot start on a started channel, and
+       ``rft_recov`` reads the same started bit and decides the snapshot
+       again. A first good frame that ends in the cycle of a snapshot start
+       leaves the channel to the snapshot. Assertions check one start per
+       channel and that C never moves back.
+     - ``start_race`` (19 offsets, both orders hit on both builds)
