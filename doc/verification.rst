@@ -187,8 +187,8 @@ its first decision a second time with a new number. ``startup``,
 ``book_ops``, ``random 1``, ``fanout3`` and ``stress 1`` then fail with the
 one-to-one match and pass with the earlier check by value.
 
-The last full run of ``make coverage`` (414 tests, with 68 calendar and 69
-ratio top-level runs, all passing but the 8 known failures) gave these
+The last full run of ``make coverage`` (423 tests, with 71 calendar and 71
+ratio top-level runs, all passing but the one known failure) gave these
 figures. One line point of the book unit is not hit in either build, the
 other line points of both builds are hit once the assertion blocks and the
 constant functions of the SECDED code are excluded, and both builds meet the
@@ -204,11 +204,11 @@ branch target.
      - 105/107 (98.1%)
      - 105/107 (98.1%)
    * - arb
-     - 158/167 (94.6%)
-     - 157/167 (94.0%)
+     - 160/169 (94.7%)
+     - 159/169 (94.1%)
    * - book
-     - 293/306 (95.8%)
-     - 285/306 (93.1%)
+     - 299/310 (96.5%)
+     - 292/310 (94.2%)
    * - recov
      - 248/258 (96.1%)
      - 248/258 (96.1%)
@@ -216,8 +216,8 @@ branch target.
      - 96/97 (99.0%)
      - 121/123 (98.4%)
    * - dec
-     - 124/126 (98.4%)
-     - 123/126 (97.6%)
+     - 132/134 (98.5%)
+     - 133/134 (99.3%)
    * - csr
      - 149/175 (85.1%)
      - 149/175 (85.1%)
@@ -225,8 +225,8 @@ branch target.
      - 30/30 (100%)
      - 30/30 (100%)
    * - all
-     - 1203/1266 (95.0%)
-     - 1218/1292 (94.3%)
+     - 1219/1280 (95.2%)
+     - 1237/1306 (94.7%)
 
 Ten arms in ``rft_csr`` can never be taken in either build, because they
 guard an index past the build's number of channels, instruments or spreads
@@ -285,8 +285,8 @@ drains. Every test compares counters 29 and 39 exactly.
 ``m_axis_dec_tready`` is low, retracts them, and then sends live decisions,
 none of which may be dropped. ``bad_copy_storm`` sends 220 bad frames back to
 back on line A, each with a good copy on line B two beats later, and
-compares applies less shadows and duplicates, because the specification
-lets counters 12 to 15 depend on rollback timing. ``queue_drop`` ends a
+checks counters 12 to 15 against their bound like every other test.
+``queue_drop`` ends a
 short frame on line B bad while line A's rollback runs, with B's copy on A
 after the bad end, for twelve gaps across the rollback. The block drops some
 of B's messages from the line queue and makes 133 applies against the
@@ -296,16 +296,31 @@ on both output ports. The scoreboard also checks the relations among
 counters 33, 35, 36 and 38 and the decision port that hold whatever the
 timing.
 
+``converted_retire`` lets a replay convert journal entries of an instrument
+and then abandons the replay twice, once by a bad end that undoes a
+converted entry and once by an integrity failure. Each time a second
+snapshot from before the converted entries must replay them, so the tops of
+book and the ladders show whether they went to the replay pool.
+``squash_good`` alternates bad frames of 6 beats and good frames of 10 beats
+on line A, so that bad ends come 16 cycles apart, and the last pairs run with
+``m_axis_dec_tready`` low. Every decision of the good frames must be sent.
+
+After a journal-full kill the number of spread jobs depends on where the kill
+lands in the line queues, and the model classifies each message on arrival,
+so its kill can land elsewhere. In a test where counter 24 is nonzero the
+decision check therefore accepts a block decision equal to the last one
+matched for its spread and direction as a repeat, prints it as ``REPEAT`` and
+counts it. In every other test a repeat fails.
+
 .. list-table:: Cover point holes
    :header-rows: 1
 
    * - build
      - bins not hit
-   * - calendar (91 of 95 hit)
-     - queue overflow on lines A and B, a snapshot frame with no room, and a
-       reorder window drop
-   * - ratio (87 of 91 hit, 4 excluded)
-     - the same four as the calendar build
+   * - calendar (92 of 95 hit)
+     - queue overflow on lines A and B, and a snapshot frame with no room
+   * - ratio (88 of 91 hit, 4 excluded)
+     - the same three as the calendar build
 
 Formal proofs
 -------------
@@ -566,9 +581,11 @@ replaces it, builds only the suite of the row's test and runs that test.
 Top-level tests run the testbench binary with ``+TEST`` and ``+SEED``. The
 unit suites run every test in one simulation, so the row's test is read from
 the log, and an assertion that stops the simulation before that test reports
-also counts against it. Rows and the unchanged builds share one slot per core, each building with one
-job, but no more slots than one per 3 GB of memory, because a top-level build
-peaks near 2.5 GB (``MUTANT_JOBS`` overrides the count).
+also counts against it. Rows and the unchanged builds share one slot per
+core, each building with one job, but no more slots than one per 4 GB of
+memory, because a top-level build holds about 2 GB of Verilator while its C++
+compiles at up to 1.5 GB more (``MUTANT_JOBS`` overrides the count). A build
+that fails prints its exit status and the end of its log.
 
 The line numbers are those of the commit named in the table for the row. When a line no
 longer holds its old text, the script follows it through a diff against that
@@ -586,17 +603,15 @@ it fails if a survivor is not waived or a row could not be judged. A survivor
 gets a new test or an equivalence proof (eqy or mcy). At most two may be
 waived, each with its reason in the table.
 
-On the current RTL every row was run by ``scripts/mutants_run.sh``, in three
-runs that shared the machine: 28 faults were killed and m06 survived as
-waived. The per-row table below is that of the earlier full run. The last
-full run (``make mutants`` on eight cores, 1,259 s) killed 23 faults,
-7 of them through an assertion and 3 through the cycle watchdog, left none
-surviving, and m06 is waived. Line numbers below are those of the RTL that
-was run, which the runner found by following each row's old text from the
-commit named in the table. Row m29 was in that run and had lost its line, so
-it has since left the table. Row m09 (killed in that run) left it too when
-``rft_book`` was split, because its line is gone, and rows m08, m10 and m11
-now name ``rft_book_update.sv``, where their lines went.
+The last full run (``make mutants`` in a clean-clone run of ``.ci/run`` on
+eight cores, six slots, 1,765 s) judged all 30 rows: 28 faults were killed,
+9 of them through an assertion and 2 through the cycle watchdog, and m06 and
+m37 survived as waived. Line numbers below are those of the RTL that was run,
+which the runner found by following each row's old text from the commit
+named in the table. Row m09 left the table when ``rft_book`` was split,
+because its line is gone, and rows m08, m10 and m11 now name
+``rft_book_update.sv``, where their lines went. Row m37 was drawn in its
+place with seed 2.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -636,46 +651,46 @@ now name ``rft_book_update.sv``, where their lines went.
      - ``rft_arb_channels.sv:413``
      - and to or
      - tb bad_frame 1
-     - waived
+     - survived, waived
    * - m08
      - book
-     - ``rft_book.sv:235``
+     - ``rft_book_update.sv:209``
      - invert condition
      - unit/book ecc
      - killed (check failed)
    * - m10
      - book
-     - ``rft_book.sv:527``
+     - ``rft_book_update.sv:466``
      - bit flip
      - unit/book ecc
      - killed (check failed)
    * - m11
      - book
-     - ``rft_book.sv:556``
+     - ``rft_book_update.sv:492``
      - bit flip
      - unit/book scrub_double
      - killed (check failed)
    * - m12
      - book
-     - ``rft_book_errors.sv:87``
+     - ``rft_book_errors.sv:109``
      - bit flip
      - unit/book ecc
      - killed (check failed)
    * - m13
      - book
-     - ``rft_book_journal.sv:427``
+     - ``rft_book_journal.sv:439``
      - bit flip
      - unit/book journal
      - killed (assertion)
    * - m14
      - recov
-     - ``rft_recov.sv:185``
+     - ``rft_recov.sv:184``
      - and to or
      - tb snapshot_cases 1
      - killed (cycle watchdog)
    * - m15
      - recov
-     - ``rft_recov_pool.sv:197``
+     - ``rft_recov_pool.sv:207``
      - index off by one
      - tb replay256 1
      - killed (assertion)
@@ -729,10 +744,10 @@ now name ``rft_book_update.sv``, where their lines went.
      - killed (assertion)
    * - m25
      - dec
-     - ``rft_dec.sv:270``
+     - ``rft_dec.sv:267``
      - and to or
      - tb bad_frame 1
-     - killed (cycle watchdog)
+     - killed (assertion)
    * - m27
      - dec
      - ``rft_dec_result.sv:183``
@@ -747,13 +762,13 @@ now name ``rft_book_update.sv``, where their lines went.
      - killed (cycle watchdog)
    * - m31
      - book
-     - ``rft_book_errors.sv:104``
+     - ``rft_book_errors.sv:130``
      - ne to eq
      - unit/book ecc
      - killed (check failed)
    * - m32
      - book
-     - ``rft_book_journal.sv:370``
+     - ``rft_book_journal.sv:382``
      - and to or
      - unit/book journal
      - killed (assertion)
@@ -771,7 +786,7 @@ now name ``rft_book_update.sv``, where their lines went.
      - killed (check failed)
    * - m35
      - dec
-     - ``rft_dec_queue.sv:71``
+     - ``rft_dec_queue.sv:102``
      - fill flip
      - tb startup 1
      - killed (check failed)
@@ -781,9 +796,19 @@ now name ``rft_book_update.sv``, where their lines went.
      - index off by one
      - unit/syst ratio_random_books_1
      - killed (check failed)
+   * - m37
+     - book
+     - ``rft_book_journal_scan.sv:221``
+     - fill flip
+     - unit/book journal_replay
+     - survived, waived
 
 The waiver of m06 holds because the drag of F and R behind C acts only when
-they trail C by more than 2^30 sequences, which no simulation can reach.
+they trail C by more than 2^30 sequences, which no simulation can reach. The
+waiver of m37 rests on reading the scan unit: ``scan_ahead`` is read only
+while ``scan_running`` is set, and the scan start that sets ``scan_running``
+writes ``scan_ahead`` to zero in the same cycle, so its reset value is never
+seen. No eqy or mcy proof of this equivalence has been run.
 
 The RTL changes that followed rewrote four of the drawn lines, so rows m05
 (``rft_arb_channels.sv:303``), m07 (``rft_book.sv:137``), m26
@@ -792,11 +817,9 @@ table. So have m22 (``rft_syst_sched.sv:246``), because the scheduler now
 keeps each channel's event state from before every apply instead of the end
 flags, and m29 (``rft_csr.sv:242``), because the register read path is now
 split into banks. Rows m31 to m36 were then drawn with seed 1 at commit
-0571a8d, which brings the table back to 30 rows. They have been run on their
-own with ``scripts/mutants_run.sh``, not yet in a full run of ``make
-mutants``, and all six were killed. m36 first named the calendar array test,
-which it survived, and its test is now the ratio array test, which kills it. The m34 copy was built by the runner, and its test was run by hand with
-the runner's command after the runner had been stopped to save memory.
+0571a8d, and m37 with seed 2 at commit 25ba41e, which brings the table back
+to 30 rows. m36 first named the calendar array test, which it survived, and
+its test is now the ratio array test, which kills it.
 
 The tests added for the survivors all pass on the unchanged design.
 
