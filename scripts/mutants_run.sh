@@ -64,8 +64,13 @@ window = 200
 lines = path.read_text().split("\n")
 
 
+# Spacing inside a line is not compared, because the formatter realigns assignments
+def squeeze(text):
+    return " ".join(text.split())
+
+
 def holds(n):
-    return 1 <= n <= len(lines) and lines[n - 1].strip() == old
+    return 1 <= n <= len(lines) and squeeze(lines[n - 1]) == squeeze(old)
 
 
 target = number if holds(number) else None
