@@ -187,7 +187,7 @@ its first decision a second time with a new number. ``startup``,
 ``book_ops``, ``random 1``, ``fanout3`` and ``stress 1`` then fail with the
 one-to-one match and pass with the earlier check by value.
 
-The last full run of ``make coverage`` (423 tests, with 71 calendar and 71
+The last full run of ``make coverage`` (425 tests, with 72 calendar and 72
 ratio top-level runs, all passing but the one known failure) gave these
 figures. One line point of the book unit is not hit in either build, the
 other line points of both builds are hit once the assertion blocks and the
@@ -204,14 +204,14 @@ branch target.
      - 105/107 (98.1%)
      - 105/107 (98.1%)
    * - arb
+     - 161/169 (95.3%)
      - 160/169 (94.7%)
-     - 159/169 (94.1%)
    * - book
      - 299/310 (96.5%)
      - 292/310 (94.2%)
    * - recov
-     - 248/258 (96.1%)
-     - 248/258 (96.1%)
+     - 252/262 (96.2%)
+     - 252/262 (96.2%)
    * - syst
      - 96/97 (99.0%)
      - 121/123 (98.4%)
@@ -225,8 +225,8 @@ branch target.
      - 30/30 (100%)
      - 30/30 (100%)
    * - all
-     - 1219/1280 (95.2%)
-     - 1237/1306 (94.7%)
+     - 1224/1284 (95.3%)
+     - 1242/1310 (94.8%)
 
 Ten arms in ``rft_csr`` can never be taken in either build, because they
 guard an index past the build's number of channels, instruments or spreads
@@ -587,8 +587,9 @@ memory, because a top-level build holds about 2 GB of Verilator while its C++
 compiles at up to 1.5 GB more (``MUTANT_JOBS`` overrides the count). A build
 that fails prints its exit status and the end of its log.
 
-The line numbers are those of the commit named in the table for the row. When a line no
-longer holds its old text, the script follows it through a diff against that
+The line numbers are those of the commit named in the table for the row. Lines
+are compared without the spacing inside them, which the formatter may
+realign. When a line no longer holds its old text, the script follows it through a diff against that
 commit, and failing that takes the nearest copy of the old text within 200
 lines. A row whose old text is gone is reported as ``line gone``, and one with
 two copies equally near as ``line ambiguous``. The row's printed line then
@@ -603,15 +604,19 @@ it fails if a survivor is not waived or a row could not be judged. A survivor
 gets a new test or an equivalence proof (eqy or mcy). At most two may be
 waived, each with its reason in the table.
 
-The last full run (``make mutants`` in a clean-clone run of ``.ci/run`` on
-eight cores, six slots, 1,765 s) judged all 30 rows: 28 faults were killed,
-9 of them through an assertion and 2 through the cycle watchdog, and m06 and
-m37 survived as waived. Line numbers below are those of the RTL that was run,
-which the runner found by following each row's old text from the commit
-named in the table. Row m09 left the table when ``rft_book`` was split,
-because its line is gone, and rows m08, m10 and m11 now name
-``rft_book_update.sv``, where their lines went. Row m37 was drawn in its
-place with seed 2.
+A clean-clone run of ``.ci/run`` on eight cores (``make mutants`` with six
+slots, 1,765 s) judged all 30 rows: 28 faults were killed, 9 of them through
+an assertion and 2 through the cycle watchdog, and m06 and m37 survived as
+waived. The next clean-clone run, after the fix of the snapshot start race,
+judged 29 rows with the same outcomes in 1,420 s. It reported m14 as a line
+gone, because the formatter had realigned the spacing inside its line. The
+runner now ignores spacing within a line, and m14 was then run on its own
+and killed. The table below gives that run and m14's own run, with the line
+numbers of the current RTL, which the runner found by following each row's
+old text from the commit named in the table. Row m09 left the table when
+``rft_book`` was split, because its line is gone, and rows m08, m10 and m11
+now name ``rft_book_update.sv``, where their lines went. Row m37 was drawn
+in its place with seed 2.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -642,13 +647,13 @@ place with seed 2.
      - killed (assertion)
    * - m04
      - arb
-     - ``rft_arb_channels.sv:375``
+     - ``rft_arb_channels.sv:382``
      - plus to minus
      - tb snapshot_cases 1
      - killed (assertion)
    * - m06
      - arb
-     - ``rft_arb_channels.sv:413``
+     - ``rft_arb_channels.sv:420``
      - and to or
      - tb bad_frame 1
      - survived, waived
@@ -684,7 +689,7 @@ place with seed 2.
      - killed (assertion)
    * - m14
      - recov
-     - ``rft_recov.sv:184``
+     - ``rft_recov.sv:191``
      - and to or
      - tb snapshot_cases 1
      - killed (cycle watchdog)

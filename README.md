@@ -110,11 +110,11 @@ specification.
 | input loss and coalesced jobs at line rate, three spreads per leg (`line_rate`, `ratio_line_rate`) | 0 and 0 | 0 and 0 | 0 and 0 |
 | 16 spreads on one leg at line rate (`fanout16`) | no loss, coalescing counted | 0 lost, 5,358 coalesced | 0 lost, 5,358 coalesced |
 
-`make test` runs 423 tests. 422 pass, and the one run listed in
+`make test` runs 425 tests. 424 pass, and the one run listed in
 `dv/tests/cases/known_failures.txt` fails as known (see known issues): the
 reference model's self-check (217), the register header check (5), the unit
 testbenches of `rft_book` (14) and `rft_syst` (45), the calendar build's
-top-level list (71 runs, all pass) and the ratio build's (71 runs, 1 known
+top-level list (72 runs, all pass) and the ratio build's (72 runs, 1 known
 failure). Each suite prints one line per test and a closing `N passed, N
 failed` line. The decision scoreboard matches every live decision of the
 block to one decision of the reference model. A copy of the RTL whose
@@ -128,8 +128,8 @@ in `dv/tests/cases/coverage_exclusions`):
 
 | build | lines | branches | cover-point bins hit |
 | --- | --- | --- | --- |
-| calendar | 484 of 485 (99.8%) | 1,219 of 1,280 (95.2%) | 92 of 95 |
-| ratio | 500 of 501 (99.8%) | 1,237 of 1,306 (94.7%) | 88 of 91, 4 excluded |
+| calendar | 484 of 485 (99.8%) | 1,224 of 1,284 (95.3%) | 92 of 95 |
+| ratio | 500 of 501 (99.8%) | 1,242 of 1,310 (94.8%) | 88 of 91, 4 excluded |
 
 The target is 90% of lines and branches. The three bins not hit (line queue
 overflow on A and on B, and a snapshot frame dropped for lack of room) are
@@ -141,7 +141,7 @@ every core), each failing at its own time limit. The ratio-build walk and
 merge proofs are decided by k-induction with helper assertions at 16-bit leg
 prices, and the classifier with the undo journal is proved to apply every
 sequence exactly once and in order to a depth of 30 cycles. All 26 runs
-pass, in 1,040 s on eight cores. The proofs and what they leave out are
+pass, in 1,106 s on eight cores. The proofs and what they leave out are
 described in `doc/verification.rst`. Murphi models, `make model` (outside
 CI): all four runs pass.
 
@@ -149,16 +149,21 @@ Mutation, `make mutants`: 30 deliberate test bugs, each applied to a copy of
 the RTL and run against its own test. The table started with 30 rows, six
 left it because later RTL changes removed their lines and m09 when
 `rft_book` was split, and seven were drawn anew (m31 to m37). In the last
-full run all 30 rows were judged: 28 killed, 9 of them through an assertion
-and 2 through the cycle watchdog, and m06 and m37 survived and are waived
-with their reasons (`doc/verification.rst` lists every row).
+run that judged all 30 rows, before the start race fix, 28 were killed, 9 of
+them through an assertion and 2 through the cycle watchdog, and m06 and m37
+survived and are waived with their reasons (`doc/verification.rst` lists
+every row). The run after that fix gave the same outcome for 29 rows and m14
+was run on its own (see below).
 
-A clean-clone run of `.ci/run` on this machine (eight cores, nothing else
-running but two test builds) passed every target: `make lint` 90 s, `make
-test` 935 s, `make elab` 44 s, `make coverage` 12 s (it reads the counters
-of `make test`), `make formal` 1,040 s and `make mutants` 1,765 s, about 65
-minutes in all. The half-hour aim is not met, and `make mutants` is the
-longest step.
+A clean-clone run of `.ci/run` on this machine (eight cores, with nothing
+else running) took about 60 minutes: `make lint` 91 s, `make test` 892
+s, `make elab` 44 s, `make coverage` 10 s (it reads the counters of `make
+test`), `make formal` 1,106 s and `make mutants` 1,420 s. Every target
+passed but `make mutants`, which judged 29 of the 30 rows. Row m14 was
+reported as a line gone, because the formatter had realigned the spacing
+inside its line. The runner now ignores spacing within a line, and m14 was
+then run on its own and killed. The half-hour aim is not met, and `make
+mutants` is the longest step.
 
 Synthesis before placement, measured by `make synth` (Yosys and ABC on ASAP7
 RVT cells at the slow corner, each unit of the calendar build on its own, RAM
@@ -269,6 +274,9 @@ decision within the specification's bounds, and none hangs the block.
   out-of-memory killer, and `make netlist` has not run from start to end.
   The netlist that passed was synthesized from the RTL before the last book,
   journal, arbiter and decision changes.
+- `.ci/run` takes about 60 minutes on eight cores, against the aim of
+  half an hour. `make mutants` (1,420 s, six slots, because each top-level
+  build needs about 4 GB) and `make formal` (1,106 s) are the longest steps.
 - `rollback_overlap` fails on the ratio build on one decision (spread 7,
   price -9, quantity 13) that the reference model does not make. The block
   is within the specification. After the two rollbacks it classifies up to
