@@ -1218,23 +1218,9 @@ module rft_tb_top;
     end
   endtask
 
-  task automatic compare_sum(int counters[$], string what);
-    bit [31:0] data;
-    bit [31:0] block_sum;
-    bit [31:0] model_sum;
-    block_sum = 0;
-    model_sum = 0;
-    foreach (counters[i]) begin
-      reg_read(16'(RFT_REG_COUNTER_BASE + 4 * counters[i]), data);
-      block_sum += data;
-      model_sync();
-      model_sum += model.counter(counters[i]);
-    end
-    if (block_sum != model_sum) fail($sformatf("%s %0d, model %0d", what, block_sum, model_sum));
-  endtask
-
   // The block's sum must lie between the model's sum less what bad ends took back and the
-  // model's sum, because a rollback that takes time can only leave out classifications
+  // model's sum, because a rollback that takes time can only leave out classifications.
+  // Only counters 12 to 15 have a part taken back, so any other sum is compared exactly.
   task automatic compare_bound(int counters[$], string what);
     bit [31:0] data;
     bit [31:0] block_sum;
@@ -1263,10 +1249,10 @@ module rft_tb_top;
       compare_bound('{RFT_CNT_AHEAD}, "ahead messages");
       compare_bound(copy_counters, "shadows and duplicates");
     end
-    compare_sum('{RFT_CNT_OVERFLOW_A}, "line queue overflows on A");
-    compare_sum('{RFT_CNT_OVERFLOW_B}, "line queue overflows on B");
-    compare_sum('{RFT_CNT_SNAP_IGNORED}, "ignored snapshots");
-    compare_sum('{RFT_CNT_SNAP_NO_ROOM}, "snapshot frames without room");
+    compare_bound('{RFT_CNT_OVERFLOW_A}, "line queue overflows on A");
+    compare_bound('{RFT_CNT_OVERFLOW_B}, "line queue overflows on B");
+    compare_bound('{RFT_CNT_SNAP_IGNORED}, "ignored snapshots");
+    compare_bound('{RFT_CNT_SNAP_NO_ROOM}, "snapshot frames without room");
     check_counter_relations();
     for (int k = 0; k < RFT_CNT_COUNT; k++) begin
       if (timing_counter(k) || k == RFT_CNT_APPLIED || k == RFT_CNT_AHEAD) continue;
