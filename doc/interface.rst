@@ -448,7 +448,11 @@ nothing but restarts the timer. Messages staged for a frame that has not
 ended are kept.
 
 An instrument also goes stale on a double-bit ECC error in any copy of its
-rows and on an integrity failure, and F then rises to C - 1. F and R only
+rows and on an integrity failure, and F then rises to C - 1. A write to
+``INSTRUMENT[i]`` that clears the enable of an enabled instrument, or changes
+its channel, makes it stale in the same way, with F of the channel that it
+has after the write rising to C - 1 and any replay of it abandoned. An
+instrument that is enabled again stays stale until a snapshot recovers it. F and R only
 rise, and as C advances they are dragged up to C - 2^30 so that no comparison
 spans more than 2^31.
 
@@ -585,6 +589,16 @@ time of its computation (the legs for implied-in, the legs and the listed
 spread for consolidated, the listed spread and the other leg for implied-out),
 and the listed spread is enabled where it is used. The read port also reports
 a ladder invalid when any of its instruments is stale at the time of the read.
+These are the instruments of the definition that the row's job used, which
+the row keeps, so a ladder computed before its spread was redefined is still
+checked against the instruments that it was built from.
+
+A write to any register of ``SPREAD[s]`` queues spread s for recomputation,
+as a change of one of its instruments between stale and valid does, if the
+spread is enabled after the write. A redefined spread is therefore
+republished, with a new version, without waiting for traffic on its new
+legs. To change several registers of a definition at once, disable the
+spread first and enable it last.
 
 Every message that is applied, buffered or fails a check marks the spreads
 that use its instrument, as a leg or as the listed spread, in its channel's
@@ -907,6 +921,23 @@ The value 4 (binary 100) is reserved and acts as -4.
      - 0
      - maximum quantity, bits 18:0
 
+The instrument, spread and threshold tables are kept in the units that use
+them, and rft_csr reaches them through one table access port. One table
+access runs at a time. A write's response is sent once the table holds the
+new value, and a read returns the value left by every write whose response
+was sent before the read's address handshake. When a table write and a table
+read wait at the same time, the write goes first. Every table access gets its
+response (``bvalid`` or ``rvalid``) at most 8 cycles after its last
+handshake (the later of the address and data handshakes of a write, the
+address handshake of a read), whatever the traffic on the lines. The other
+registers keep their own timing and do not wait for a table access.
+
+A job uses the spread definition and the thresholds in force when it starts.
+Every job of an event whose end-of-event message is accepted after a write's
+response uses the new value, and a job that started before the write keeps
+the old one. For an event that ends while the write is in progress the order
+is free, but each register is either wholly old or wholly new.
+
 .. list-table:: Counters
    :header-rows: 1
 
@@ -1027,7 +1058,19 @@ Where requests meet
      - the rollback freezes the classifier; a replay that passes an undone
        converted entry is abandoned and the instrument returns to stale
    * - ``INSTRUMENT[i]`` or channel registers changed under traffic
-     - the order is free; frames already tagged keep the channel they had
+     - the order is free for messages already received; frames already
+       tagged keep the channel they had. Clearing the enable of an enabled
+       instrument or moving it to another channel makes it stale.
+   * - a table write and a table read waiting at the same time
+     - the write goes first
+   * - back-to-back table writes
+     - applied in the order of their responses, each whole before the next
+       starts
+   * - a table read while every leg is in many spreads at line rate
+     - answered within the 8-cycle bound; table reads never wait on jobs
+   * - a spread redefined while an old row of it is readable
+     - the old row reads back with the validity of the instruments that it
+       was built from, until the spread is republished
 
 Targets and how they are measured
 ---------------------------------

@@ -56,9 +56,30 @@ package rft_pkg;
     seq_width: 32
   };
 
+  // Layout and reduced-size simulation: counts and depths shrink, widths stay
+  localparam rft_cfg_t RFT_CFG_REDUCED = '{
+    instruments: 16,
+    levels: 4,
+    spreads: 8,
+    channels: 4,
+    legs: 2,
+    ratio_build: 1'b0,
+    book_copies: 4,
+    journal_depth: 64,
+    pool_depth: 128,
+    window_depth: 32,
+    staging_depth: 16,
+    line_queue_depth: 64,
+    decision_queue_depth: 16,
+    tag_width: 8,
+    seq_width: 32
+  };
+
   // Build selected by the file list
 `ifdef RFT_RATIO_BUILD
   localparam rft_cfg_t RFT_CFG_DEFAULT = RFT_CFG_RATIO;
+`elsif RFT_REDUCED_BUILD
+  localparam rft_cfg_t RFT_CFG_DEFAULT = RFT_CFG_REDUCED;
 `else
   localparam rft_cfg_t RFT_CFG_DEFAULT = RFT_CFG_CALENDAR;
 `endif
@@ -254,20 +275,47 @@ package rft_pkg;
   localparam logic RFT_DIR_BUY = 1'b0;
   localparam logic RFT_DIR_SELL = 1'b1;
 
-  // Run-time configuration from the register file
   typedef struct packed {
-    logic [RFT_CHANNELS_MAX-1:0]                    channel_enable;
-    logic [RFT_CHANNELS_MAX-1:0][15:0]              incr_port;
-    logic [RFT_CHANNELS_MAX-1:0][15:0]              snap_port;
-    logic [RFT_CHANNELS_MAX-1:0][31:0]              group_addr;
-    logic [31:0]                                    gap_timeout;
-    logic [15:0]                                    duration_limit;
-    logic                                           decisions_enable;
-    logic [RFT_INSTRUMENTS_MAX-1:0]                 inst_enable;
-    logic [RFT_INSTRUMENTS_MAX-1:0][RFT_CHANNEL_W-1:0] inst_channel;
-    rft_spread_def_t [RFT_SPREADS_MAX-1:0]          spreads;
-    rft_threshold_t [RFT_SPREADS_MAX-1:0][1:0]      thresholds;
-  } rft_regs_t;
+    logic                     enable;
+    logic [RFT_CHANNEL_W-1:0] channel;
+  } rft_inst_entry_t;
+
+  // Table access port from rft_csr to the unit that keeps each table
+  typedef enum logic [1:0] {
+    RFT_TABLE_INSTRUMENT = 2'd0,
+    RFT_TABLE_SPREAD = 2'd1,
+    RFT_TABLE_THRESHOLD = 2'd2
+  } rft_table_e;
+
+  localparam int unsigned RFT_TABLES = 3;
+  localparam int unsigned RFT_TABLE_INDEX_W = 8;
+  localparam int unsigned RFT_TABLE_WORD_W = 3;
+
+  // The index is the instrument, the spread, or {spread, direction} for a threshold,
+  // and the word is the register's offset in the entry divided by four
+  typedef struct packed {
+    logic                         write;
+    rft_table_e                   target;
+    logic [RFT_TABLE_INDEX_W-1:0] index;
+    logic [RFT_TABLE_WORD_W-1:0]  word;
+    logic [31:0]                  data;
+    logic [3:0]                   strobe;
+  } rft_table_req_t;
+
+  typedef struct packed {logic [31:0] data;} rft_table_rsp_t;
+
+  // Control fields of each unit
+  typedef struct packed {
+    logic [RFT_CHANNELS_MAX-1:0]       channel_enable;
+    logic [RFT_CHANNELS_MAX-1:0][15:0] incr_port;
+    logic [RFT_CHANNELS_MAX-1:0][15:0] snap_port;
+    logic [RFT_CHANNELS_MAX-1:0][31:0] group_addr;
+    logic [15:0]                       duration_limit;
+  } rft_rx_ctrl_t;
+
+  typedef struct packed {logic [31:0] gap_timeout;} rft_arb_ctrl_t;
+
+  typedef struct packed {logic decisions_enable;} rft_dec_ctrl_t;
 
   // Ladders
   typedef enum logic [RFT_KIND_W-1:0] {
@@ -304,11 +352,12 @@ package rft_pkg;
     rft_ladder_level_t        ask;
   } rft_head_t;
 
-  // Array tail, every ladder of one job
+  // Array tail, every ladder of one job with the definition that the job used
   typedef struct packed {
     logic [RFT_SPREAD_W-1:0]                         spread;
     rft_tags_t                                       tags;
     logic                                            kill;
+    rft_spread_def_t                                 definition;
     logic [RFT_KINDS-1:0]                            ladder_valid;
     rft_ladder_t [RFT_KINDS-1:0]                     ladders;
     logic [1:0][RFT_LEGS_MAX-1:0][RFT_PRICE_W-1:0]   leg_price;
@@ -485,6 +534,116 @@ package rft_pkg;
     RFT_CNT_SNAP_NO_ROOM = 39,
     RFT_CNT_COUNT = 40
   } rft_counter_e;
+
+  // Register words of the tables, with the strobed bytes taken over the current value
+  function automatic logic [31:0] rft_merge_bytes(input logic [31:0] current,
+                                                  input logic [31:0] data,
+                                                  input logic [3:0] strobe);
+    logic [31:0] merged;
+    for (int b = 0; b < 4; b++) merged[b*8+:8] = strobe[b] ? data[b*8+:8] : current[b*8+:8];
+    return merged;
+  endfunction
+
+  function automatic logic [31:0] rft_inst_read(input rft_inst_entry_t entry);
+    logic [31:0] word;
+    word = '0;
+    word[8] = entry.enable;
+    word[RFT_CHANNEL_W-1:0] = entry.channel;
+    return word;
+  endfunction
+
+  function automatic rft_inst_entry_t rft_inst_write(input rft_inst_entry_t entry,
+                                                     input logic [31:0] data,
+                                                     input logic [3:0] strobe);
+    rft_inst_entry_t written;
+    written = entry;
+    if (strobe[1]) written.enable = data[8];
+    if (strobe[0]) written.channel = data[RFT_CHANNEL_W-1:0];
+    return written;
+  endfunction
+
+  // Spread words: 0 control, 1 legs and listed spread, 2 ratios
+  function automatic logic [31:0] rft_spread_read(input rft_spread_def_t definition,
+                                                  input logic [RFT_TABLE_WORD_W-1:0] word);
+    logic [31:0] value;
+    value = '0;
+    case (word)
+      3'd0: value[1:0] = {definition.listed_enable, definition.enable};
+      3'd1: value = {definition.listed, definition.leg[2], definition.leg[1], definition.leg[0]};
+      3'd2: begin
+        for (int k = 0; k < RFT_LEGS_MAX; k++) value[k*4+:RFT_RATIO_W] = definition.ratio[k];
+      end
+      default: ;
+    endcase
+    return value;
+  endfunction
+
+  function automatic rft_spread_def_t rft_spread_write(input rft_spread_def_t definition,
+                                                       input logic [RFT_TABLE_WORD_W-1:0] word,
+                                                       input logic [31:0] data,
+                                                       input logic [3:0] strobe);
+    rft_spread_def_t written;
+    logic [31:0] merged;
+    written = definition;
+    merged = rft_merge_bytes(rft_spread_read(definition, word), data, strobe);
+    case (word)
+      3'd0: {written.listed_enable, written.enable} = merged[1:0];
+      3'd1: {written.listed, written.leg[2], written.leg[1], written.leg[0]} = merged;
+      3'd2: begin
+        for (int k = 0; k < RFT_LEGS_MAX; k++) written.ratio[k] = merged[k*4+:RFT_RATIO_W];
+      end
+      default: ;
+    endcase
+    return written;
+  endfunction
+
+  // The calendar build always takes leg 0 minus leg 1, whatever the ratio registers hold
+  function automatic rft_spread_def_t rft_spread_in_force(input rft_spread_def_t definition,
+                                                          input logic ratio_build);
+    rft_spread_def_t used;
+    used = definition;
+    if (!ratio_build) begin
+      used.ratio[0] = RFT_RATIO_W'(1);
+      used.ratio[1] = RFT_RATIO_W'(-1);
+      used.ratio[2] = '0;
+    end
+    return used;
+  endfunction
+
+  // Threshold words: 0 control, 1 and 2 limit, 3 minimum, 4 maximum
+  function automatic logic [31:0] rft_threshold_read(input rft_threshold_t threshold,
+                                                     input logic [RFT_TABLE_WORD_W-1:0] word);
+    logic [31:0] value;
+    value = '0;
+    case (word)
+      3'd0: value[0] = threshold.enable;
+      3'd1: value = threshold.limit[31:0];
+      3'd2: value[RFT_IPRICE_W-33:0] = threshold.limit[RFT_IPRICE_W-1:32];
+      3'd3: value[RFT_DEC_QTY_W-1:0] = threshold.min_quantity;
+      3'd4: value[RFT_DEC_QTY_W-1:0] = threshold.max_quantity;
+      default: ;
+    endcase
+    return value;
+  endfunction
+
+  function automatic rft_threshold_t rft_threshold_write(input rft_threshold_t threshold,
+                                                         input logic [RFT_TABLE_WORD_W-1:0] word,
+                                                         input logic [31:0] data,
+                                                         input logic [3:0] strobe);
+    rft_threshold_t written;
+    logic [31:0] merged;
+    written = threshold;
+    merged = rft_merge_bytes(rft_threshold_read(threshold, word), data, strobe);
+    case (word)
+      3'd0: written.enable = merged[0];
+      3'd1: written.limit[31:0] = merged;
+      3'd2: written.limit[RFT_IPRICE_W-1:32] = merged[RFT_IPRICE_W-33:0];
+      3'd3: written.min_quantity = merged[RFT_DEC_QTY_W-1:0];
+      3'd4: written.max_quantity = merged[RFT_DEC_QTY_W-1:0];
+      default: ;
+    endcase
+    return written;
+  endfunction
 
   // Serial-number arithmetic on sequences of the given width
   function automatic logic rft_seq_lt(input logic [RFT_SEQ_W-1:0] a, input logic [RFT_SEQ_W-1:0] b,
