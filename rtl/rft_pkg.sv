@@ -552,6 +552,8 @@ package rft_pkg;
     return word;
   endfunction
 
+  // Only the enable bit and the channel bits of the word are kept
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic rft_inst_entry_t rft_inst_write(input rft_inst_entry_t entry,
                                                      input logic [31:0] data,
                                                      input logic [3:0] strobe);
@@ -561,6 +563,7 @@ package rft_pkg;
     if (strobe[0]) written.channel = data[RFT_CHANNEL_W-1:0];
     return written;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Spread words: 0 control, 1 legs and listed spread, 2 ratios
   function automatic logic [31:0] rft_spread_read(input rft_spread_def_t definition,

@@ -1,13 +1,16 @@
-// Register file on AXI4-Lite with the run-time configuration in regs, the event
-// counters and the status views, handling one write and one read at a time. A write
-// waits a cycle in its bank's stage register and each register takes the strobed
-// bytes over its own value. A read picks a word per bank in the cycle after the
-// address handshake and the bank in the next, so rvalid rises three cycles after the
-// handshake, and a top-of-book read asks rft_book instead.
+// Register file on AXI4-Lite with the control registers, the event counters and the status
+// views, and the master of the table access port. One write and one read are handled at a
+// time. A control register write waits a cycle in the stage register and a read picks a word
+// per bank and then the bank, so bvalid rises two and rvalid three cycles after the last
+// handshake. Instrument, spread and threshold words live in the units that use them: such an
+// access goes out on the table port, a write ahead of a read, and its response is raised in
+// the cycle in which the owner answers.
 module rft_csr
   import rft_pkg::*;
 #(
-    parameter rft_cfg_t CFG = RFT_CFG_CALENDAR
+    parameter rft_cfg_t CFG = RFT_CFG_CALENDAR,
+    parameter type table_req_t = rft_table_req_t,
+    parameter type table_rsp_t = rft_table_rsp_t
 ) (
     input logic clk,
     // The assertions sample the reset in disable iff, which is not a synchronous reset
@@ -40,12 +43,21 @@ module rft_csr
     output logic        s_axil_rvalid,
     input  logic        s_axil_rready,
 
-    output rft_regs_t regs,
+    // Unit control
+    output rft_rx_ctrl_t  rx_ctrl,
+    output rft_arb_ctrl_t arb_ctrl,
+    output rft_dec_ctrl_t dec_ctrl,
+
+    // Table access port, answers indexed by rft_table_e
+    output logic                        table_req_valid,
+    output table_req_t                  table_req,
+    input  logic       [RFT_TABLES-1:0] table_rsp_valid,
+    input  table_rsp_t [RFT_TABLES-1:0] table_rsp,
 
     // Status
-    input logic                                         rollback_active,
-    input rft_channel_state_t [   RFT_CHANNELS_MAX-1:0] channel_state,
-    input logic               [RFT_INSTRUMENTS_MAX-1:0] stale,
+    input logic                                      rollback_active,
+    input rft_channel_state_t [RFT_CHANNELS_MAX-1:0] channel_state,
+    input logic               [ CFG.instruments-1:0] stale,
 
     // Top of book
     output logic                        tob_req_valid,
@@ -74,124 +86,156 @@ module rft_csr
   localparam logic [15:0] DURATION_LIMIT_RESET = 16'd256;
   localparam logic [1:0] RESP_OKAY = 2'b00;
 
-  // Register word offsets inside a channel, spread and threshold block
+  // The stale block spans every instrument id, and words past CFG.instruments read zero
+  localparam int unsigned STALE_SPAN = 8 * 32'(RFT_REG_CHANNEL_STATE - RFT_REG_STALE_BASE);
+
+  // Register word offsets inside a channel block
   localparam logic [1:0] CHANNEL_CTRL = 2'd0;
   localparam logic [1:0] CHANNEL_PORTS = 2'd1;
   localparam logic [1:0] CHANNEL_GROUP = 2'd2;
-  localparam logic [2:0] SPREAD_CTRL = 3'd0;
-  localparam logic [2:0] SPREAD_LEGS = 3'd1;
-  localparam logic [2:0] SPREAD_RATIOS = 3'd2;
-  localparam logic [2:0] THRESHOLD_CTRL = 3'd0;
-  localparam logic [2:0] THRESHOLD_LIMIT_LO = 3'd1;
-  localparam logic [2:0] THRESHOLD_LIMIT_HI = 3'd2;
-  localparam logic [2:0] THRESHOLD_MIN = 3'd3;
-  localparam logic [2:0] THRESHOLD_MAX = 3'd4;
+
+  // Last table word of a spread and of a threshold entry
+  localparam logic [RFT_TABLE_WORD_W-1:0] SPREAD_LAST_WORD = 3'd2;
+  localparam logic [RFT_TABLE_WORD_W-1:0] THRESHOLD_LAST_WORD = 3'd4;
 
   typedef enum logic [2:0] {
     READ_IDLE,
     READ_SELECT,
     READ_MERGE,
     READ_TOB,
+    READ_TABLE,
     READ_RESPOND
   } read_state_e;
 
-  // Read banks: general, sequence, counter and stale blocks, then the
-  // instrument, spread and threshold tables in banks of 128, 32 and 8 entries
+  // Read banks: general, sequence, counter and stale blocks
   localparam int unsigned BANK_GENERAL = 0;
   localparam int unsigned BANK_SEQ = 1;
   localparam int unsigned BANK_COUNTER = 2;
-  localparam int unsigned BANK_STALE = 3;
-  localparam int unsigned BANK_INSTRUMENT = 4;
-  localparam int unsigned BANK_SPREAD = 6;
-  localparam int unsigned BANK_THRESHOLD = 8;
-  localparam int unsigned READ_BANKS = 16;
-  localparam int unsigned INSTRUMENT_BANK = 128;
-  localparam int unsigned SPREAD_BANK = 32;
-  localparam int unsigned THRESHOLD_BANK = 8;
-
-  // Write banks: the general block, then the instrument, spread and threshold
-  // tables in the same banks as for reads
-  localparam int unsigned WRITE_GENERAL = 0;
-  localparam int unsigned WRITE_INSTRUMENT = 1;
-  localparam int unsigned WRITE_SPREAD = 3;
-  localparam int unsigned WRITE_THRESHOLD = 5;
-  localparam int unsigned WRITE_BANKS = 13;
+  localparam int unsigned READ_BANKS = 4;
 
   typedef struct packed {
     logic        valid;
-    logic [9:2]  address;
+    logic [7:2]  address;
     logic [31:0] data;
     logic [3:0]  strobe;
   } write_stage_t;
 
+  typedef struct packed {
+    logic                         hit;
+    rft_table_e                   target;
+    logic [RFT_TABLE_INDEX_W-1:0] index;
+    logic [RFT_TABLE_WORD_W-1:0]  word;
+  } table_address_t;
+
   // Storage
-  logic                                                active;
-  logic                                                decisions_enable;
-  logic           [           31:0]                    gap_timeout;
-  logic           [           15:0]                    duration_limit;
-  logic           [ RFT_INST_W-1:0]                    tob_instrument;
-  logic                                                tob_side;
-  logic           [   CHANNELS-1:0]                    channel_enable;
-  logic           [   CHANNELS-1:0][             31:0] channel_ports;
-  logic           [   CHANNELS-1:0][             31:0] channel_group;
-  logic           [INSTRUMENTS-1:0]                    inst_enable;
-  logic           [INSTRUMENTS-1:0][RFT_CHANNEL_W-1:0] inst_channel;
-  logic           [    SPREADS-1:0][              1:0] spread_ctrl;
-  logic           [    SPREADS-1:0][             31:0] spread_legs;
-  logic           [    SPREADS-1:0][             10:0] spread_ratios;
-  rft_threshold_t [    SPREADS-1:0][              1:0] thresholds;
-  logic           [   COUNTERS-1:0][             31:0] counter;
-  logic           [   COUNTERS-1:0][  INCREMENT_W-1:0] increment;
+  logic                                             active;
+  logic                                             decisions_enable;
+  logic           [          31:0]                  gap_timeout;
+  logic           [          15:0]                  duration_limit;
+  logic           [RFT_INST_W-1:0]                  tob_instrument;
+  logic                                             tob_side;
+  logic           [  CHANNELS-1:0]                  channel_enable;
+  logic           [  CHANNELS-1:0][           31:0] channel_ports;
+  logic           [  CHANNELS-1:0][           31:0] channel_group;
+  logic           [  COUNTERS-1:0][           31:0] counter;
+  logic           [  COUNTERS-1:0][INCREMENT_W-1:0] increment;
+  logic           [STALE_SPAN-1:0]                  stale_map;
 
   // Write channel
-  logic                                                aw_held;
-  logic           [           15:2]                    aw_addr;
-  logic                                                w_held;
-  logic           [           31:0]                    w_data;
-  logic           [            3:0]                    w_strobe;
-  logic                                                write_go;
-  write_stage_t   [WRITE_BANKS-1:0]                    write_stage;
+  logic                                             aw_fire;
+  logic                                             w_fire;
+  logic                                             aw_held;
+  logic           [          15:2]                  aw_addr;
+  logic                                             w_held;
+  logic           [          31:0]                  w_data;
+  logic           [           3:0]                  w_strobe;
+  logic                                             bvalid_q;
+  logic           [          15:2]                  write_address;
+  logic           [          31:0]                  write_data;
+  logic           [           3:0]                  write_strobe;
+  logic                                             write_present;
+  table_address_t                                   write_table;
+  logic                                             write_go;
+  write_stage_t                                     general;
 
   // Read channel
-  read_state_e                                         read_state;
-  logic           [           15:0]                    read_address;
-  logic           [ READ_BANKS-1:0]                    read_hit;
-  logic           [ READ_BANKS-1:0][              9:2] read_bank_address;
-  logic           [ READ_BANKS-1:0][             31:0] read_bank_value;
-  logic           [ READ_BANKS-1:0][             31:0] bank_value;
-  logic                                                read_is_tob;
+  logic                                             ar_fire;
+  read_state_e                                      read_state;
+  logic           [          15:0]                  read_address;
+  logic           [READ_BANKS-1:0]                  read_hit;
+  logic           [READ_BANKS-1:0][            9:2] read_bank_address;
+  logic           [READ_BANKS-1:0][           31:0] read_bank_value;
+  logic           [READ_BANKS-1:0][           31:0] bank_value;
+  logic                                             read_is_tob;
+  logic                                             rvalid_q;
+  logic           [          31:0]                  rdata_q;
+  table_address_t                                   read_table_now;
+  // The hit bit of a held read is implied by READ_TABLE
+  /* verilator lint_off UNUSEDSIGNAL */
+  table_address_t                                   read_table;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic [3:0] write_bank_of(input logic [15:8] address);
-    if (address[15:12] == 4'h1) return 4'(WRITE_THRESHOLD) + 4'(address[11:9]);
-    if (address[15:11] == 5'h01) return 4'(WRITE_SPREAD) + 4'(address[10]);
-    if (address[15:10] == 6'h01) return 4'(WRITE_INSTRUMENT) + 4'(address[9]);
-    if (address[15:8] == 8'h00) return 4'(WRITE_GENERAL);
-    return 4'(WRITE_BANKS);
+  // Table port
+  logic                                             table_busy;
+  logic                                             sent_write;
+  rft_table_e                                       sent_target;
+  logic                                             answer;
+  logic           [          31:0]                  answer_data;
+  logic                                             port_free;
+  logic                                             write_waiting;
+  logic                                             read_waiting;
+  logic                                             write_answer;
+  logic                                             read_answer;
+
+  // Table entries in the instrument, spread and threshold blocks. Words past the last of an
+  // entry, and entries past the configured count, are not table accesses and read zero.
+  function automatic table_address_t table_address(input logic [15:2] address);
+    table_address_t decoded;
+    decoded = '0;
+    if (address[15:12] == 4'h1) begin
+      decoded.target = RFT_TABLE_THRESHOLD;
+      decoded.index = RFT_TABLE_INDEX_W'(address[11:5]);
+      decoded.word = address[4:2];
+      decoded.hit = (32'(address[11:6]) < SPREADS) && (address[4:2] <= THRESHOLD_LAST_WORD);
+    end else if (address[15:11] == 5'h01) begin
+      decoded.target = RFT_TABLE_SPREAD;
+      decoded.index = RFT_TABLE_INDEX_W'(address[10:5]);
+      decoded.word = address[4:2];
+      decoded.hit = (32'(address[10:5]) < SPREADS) && (address[4:2] <= SPREAD_LAST_WORD);
+    end else if (address[15:10] == 6'h01) begin
+      decoded.target = RFT_TABLE_INSTRUMENT;
+      decoded.index = address[9:2];
+      decoded.hit = 32'(address[9:2]) < INSTRUMENTS;
+    end
+    return decoded;
   endfunction
 
-  function automatic logic [4:0] read_bank_of(input logic [15:8] address);
-    if (address[15:12] == 4'h1) return 5'(BANK_THRESHOLD) + 5'(address[11:9]);
-    if (address[15:11] == 5'h01) return 5'(BANK_SPREAD) + 5'(address[10]);
-    if (address[15:10] == 6'h01) return 5'(BANK_INSTRUMENT) + 5'(address[9]);
-    if (address[15:10] == 6'h00) return 5'(address[9:8]);
-    return 5'(READ_BANKS);
-  endfunction
-
-  // The strobed bytes of data over the register's own value
-  function automatic logic [31:0] merge(input logic [31:0] current, input logic [31:0] data,
-                                        input logic [3:0] strobe);
-    logic [31:0] merged;
-    for (int b = 0; b < 4; b++) merged[b*8+:8] = strobe[b] ? data[b*8+:8] : current[b*8+:8];
-    return merged;
+  function automatic logic [2:0] read_bank_of(input logic [15:8] address);
+    if (address[15:10] == 6'h00) return 3'(address[9:8]);
+    return 3'(READ_BANKS);
   endfunction
 
   // Handshakes
-  assign s_axil_awready = active && !aw_held;
-  assign s_axil_wready  = active && !w_held;
+  // A write is not taken while a write response waits, so that a table write is always
+  // answered within its bound of the handshake even when the master holds bready low.
+  assign s_axil_awready = active && !aw_held && !bvalid_q;
+  assign s_axil_wready  = active && !w_held && !bvalid_q;
   assign s_axil_arready = active && (read_state == READ_IDLE);
   assign s_axil_bresp   = RESP_OKAY;
   assign s_axil_rresp   = RESP_OKAY;
-  assign write_go       = aw_held && w_held && !s_axil_bvalid;
+  assign aw_fire        = s_axil_awvalid && s_axil_awready;
+  assign w_fire         = s_axil_wvalid && s_axil_wready;
+  assign ar_fire        = s_axil_arvalid && s_axil_arready;
+
+  // Current write, from the held copy or straight from the channel in its handshake cycle
+  assign write_address  = aw_held ? aw_addr : s_axil_awaddr[15:2];
+  assign write_data     = w_held ? w_data : s_axil_wdata;
+  assign write_strobe   = w_held ? w_strobe : s_axil_wstrb;
+  assign write_present  = (aw_held || aw_fire) && (w_held || w_fire);
+  assign write_table    = table_address(write_address);
+  assign write_go       = aw_held && w_held && !write_table.hit && !bvalid_q;
+
+  assign s_axil_bvalid  = bvalid_q || write_answer;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) active <= 1'b0;
@@ -200,50 +244,42 @@ module rft_csr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_held <= 1'b0;
-      w_held <= 1'b0;
-      s_axil_bvalid <= 1'b0;
+      aw_held  <= 1'b0;
+      w_held   <= 1'b0;
+      bvalid_q <= 1'b0;
     end else begin
-      if (s_axil_awvalid && s_axil_awready) aw_held <= 1'b1;
-      else if (write_go) aw_held <= 1'b0;
-      if (s_axil_wvalid && s_axil_wready) w_held <= 1'b1;
-      else if (write_go) w_held <= 1'b0;
-      if (write_go) s_axil_bvalid <= 1'b1;
-      else if (s_axil_bready) s_axil_bvalid <= 1'b0;
+      if (aw_fire) aw_held <= 1'b1;
+      else if (write_go || write_answer) aw_held <= 1'b0;
+      if (w_fire) w_held <= 1'b1;
+      else if (write_go || write_answer) w_held <= 1'b0;
+      if (write_go || (write_answer && !s_axil_bready)) bvalid_q <= 1'b1;
+      else if (s_axil_bready) bvalid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s_axil_awvalid && s_axil_awready) aw_addr <= s_axil_awaddr[15:2];
-    if (s_axil_wvalid && s_axil_wready) begin
+    if (aw_fire) aw_addr <= s_axil_awaddr[15:2];
+    if (w_fire) begin
       w_data   <= s_axil_wdata;
       w_strobe <= s_axil_wstrb;
     end
   end
 
-  // Write stage
-  // Only the bank that is written loads its copy, so the data, strobe and
-  // address bits of one copy fan out to that bank's registers only.
+  // Write stage of the general block
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_stage <= '0;
+      general <= '0;
     end else begin
-      for (int b = 0; b < WRITE_BANKS; b++) begin
-        write_stage[b].valid <= write_go && (write_bank_of(aw_addr[15:8]) == 4'(b));
-        if (write_go && (write_bank_of(aw_addr[15:8]) == 4'(b))) begin
-          write_stage[b].address <= aw_addr[9:2];
-          write_stage[b].data <= w_data;
-          write_stage[b].strobe <= w_strobe;
-        end
+      general.valid <= write_go && (aw_addr[15:8] == 8'h00);
+      if (write_go) begin
+        general.address <= aw_addr[7:2];
+        general.data <= w_data;
+        general.strobe <= w_strobe;
       end
     end
   end
 
-  // General registers and channels
-  write_stage_t general;
-
-  assign general = write_stage[WRITE_GENERAL];
-
+  // General registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decisions_enable <= 1'b0;
@@ -253,18 +289,20 @@ module rft_csr
       tob_side <= 1'b0;
     end else if (general.valid) begin
       case ({
-        8'h00, general.address[7:2], 2'b00
+        8'h00, general.address, 2'b00
       })
         RFT_REG_CONTROL: begin
           if (general.strobe[0]) decisions_enable <= general.data[0];
         end
-        RFT_REG_GAP_TIMEOUT: gap_timeout <= merge(gap_timeout, general.data, general.strobe);
+        RFT_REG_GAP_TIMEOUT: begin
+          gap_timeout <= rft_merge_bytes(gap_timeout, general.data, general.strobe);
+        end
         RFT_REG_DURATION_LIMIT: begin
-          duration_limit <= 16'(merge(32'(duration_limit), general.data, general.strobe));
+          duration_limit <= 16'(rft_merge_bytes(32'(duration_limit), general.data, general.strobe));
         end
         RFT_REG_TOB_SELECT: begin
           {tob_side, tob_instrument} <=
-              9'(merge(32'({tob_side, tob_instrument}), general.data, general.strobe));
+              9'(rft_merge_bytes(32'({tob_side, tob_instrument}), general.data, general.strobe));
         end
         default: ;
       endcase
@@ -285,10 +323,10 @@ module rft_csr
               if (general.strobe[0]) channel_enable[c] <= general.data[0];
             end
             CHANNEL_PORTS: begin
-              channel_ports[c] <= merge(channel_ports[c], general.data, general.strobe);
+              channel_ports[c] <= rft_merge_bytes(channel_ports[c], general.data, general.strobe);
             end
             CHANNEL_GROUP: begin
-              channel_group[c] <= merge(channel_group[c], general.data, general.strobe);
+              channel_group[c] <= rft_merge_bytes(channel_group[c], general.data, general.strobe);
             end
             default: ;
           endcase
@@ -297,122 +335,70 @@ module rft_csr
     end
   end
 
-  // Instrument table at 0x0400 + 4i
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inst_enable  <= '0;
-      inst_channel <= '0;
-    end else begin
-      for (int i = 0; i < INSTRUMENTS; i++) begin
-        write_stage_t stage;
-        stage = write_stage[WRITE_INSTRUMENT+i/INSTRUMENT_BANK];
-        if (stage.valid && (stage.address[8:2] == 7'(i % INSTRUMENT_BANK))) begin
-          if (stage.strobe[1]) inst_enable[i] <= stage.data[8];
-          if (stage.strobe[0]) inst_channel[i] <= stage.data[RFT_CHANNEL_W-1:0];
-        end
-      end
-    end
-  end
-
-  // Spread table at 0x0800 + 32s
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spread_ctrl   <= '0;
-      spread_legs   <= '0;
-      spread_ratios <= '0;
-    end else begin
-      for (int s = 0; s < SPREADS; s++) begin
-        write_stage_t stage;
-        stage = write_stage[WRITE_SPREAD+s/SPREAD_BANK];
-        if (stage.valid && (stage.address[9:5] == 5'(s % SPREAD_BANK))) begin
-          case (stage.address[4:2])
-            SPREAD_CTRL: begin
-              if (stage.strobe[0]) spread_ctrl[s] <= stage.data[1:0];
-            end
-            SPREAD_LEGS: spread_legs[s] <= merge(spread_legs[s], stage.data, stage.strobe);
-            SPREAD_RATIOS: begin
-              spread_ratios[s] <= 11'(merge(32'(spread_ratios[s]), stage.data, stage.strobe)) &
-                  11'h777;
-            end
-            default: ;
-          endcase
-        end
-      end
-    end
-  end
-
-  // Thresholds at 0x1000 + 64s + 32d
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int s = 0; s < SPREADS; s++) thresholds[s] <= '0;
-    end else begin
-      for (int s = 0; s < SPREADS; s++) begin
-        for (int d = 0; d < 2; d++) begin
-          write_stage_t stage;
-          stage = write_stage[WRITE_THRESHOLD+s/THRESHOLD_BANK];
-          if (stage.valid && (stage.address[8:6] == 3'(s % THRESHOLD_BANK)) &&
-              (stage.address[5] == 1'(d))) begin
-            case (stage.address[4:2])
-              THRESHOLD_CTRL: begin
-                if (stage.strobe[0]) thresholds[s][d].enable <= stage.data[0];
-              end
-              THRESHOLD_LIMIT_LO: begin
-                thresholds[s][d].limit[31:0] <=
-                    merge(thresholds[s][d].limit[31:0], stage.data, stage.strobe);
-              end
-              THRESHOLD_LIMIT_HI: begin
-                if (stage.strobe[0]) thresholds[s][d].limit[35:32] <= stage.data[3:0];
-              end
-              THRESHOLD_MIN: begin
-                thresholds[s][d].min_quantity <= RFT_DEC_QTY_W
-                    '(merge(32'(thresholds[s][d].min_quantity), stage.data, stage.strobe));
-              end
-              THRESHOLD_MAX: begin
-                thresholds[s][d].max_quantity <= RFT_DEC_QTY_W
-                    '(merge(32'(thresholds[s][d].max_quantity), stage.data, stage.strobe));
-              end
-              default: ;
-            endcase
-          end
-        end
-      end
-    end
-  end
-
-  // Configuration out
+  // Unit control out
   always_comb begin
-    regs.gap_timeout = gap_timeout;
-    regs.duration_limit = duration_limit;
-    regs.decisions_enable = decisions_enable;
-    for (int c = 0; c < RFT_CHANNELS_MAX; c++) begin
-      regs.channel_enable[c] = (c < CHANNELS) && channel_enable[c%CHANNELS];
-      regs.incr_port[c] = (c < CHANNELS) ? channel_ports[c%CHANNELS][15:0] : '0;
-      regs.snap_port[c] = (c < CHANNELS) ? channel_ports[c%CHANNELS][31:16] : '0;
-      regs.group_addr[c] = (c < CHANNELS) ? channel_group[c%CHANNELS] : '0;
+    rx_ctrl = '0;
+    rx_ctrl.duration_limit = duration_limit;
+    for (int c = 0; c < CHANNELS; c++) begin
+      rx_ctrl.channel_enable[c] = channel_enable[c];
+      rx_ctrl.incr_port[c] = channel_ports[c][15:0];
+      rx_ctrl.snap_port[c] = channel_ports[c][31:16];
+      rx_ctrl.group_addr[c] = channel_group[c];
     end
-    for (int i = 0; i < RFT_INSTRUMENTS_MAX; i++) begin
-      regs.inst_enable[i]  = (i < INSTRUMENTS) && inst_enable[i%INSTRUMENTS];
-      regs.inst_channel[i] = (i < INSTRUMENTS) ? inst_channel[i%INSTRUMENTS] : '0;
-    end
-    for (int s = 0; s < RFT_SPREADS_MAX; s++) begin
-      regs.spreads[s] = '0;
-      regs.thresholds[s] = '0;
-      if (s < SPREADS) begin
-        regs.spreads[s].enable = spread_ctrl[s%SPREADS][0];
-        regs.spreads[s].listed_enable = spread_ctrl[s%SPREADS][1];
-        regs.spreads[s].listed = spread_legs[s%SPREADS][31:24];
-        for (int leg = 0; leg < RFT_LEGS_MAX; leg++) begin
-          regs.spreads[s].leg[leg]   = spread_legs[s%SPREADS][leg*8+:8];
-          regs.spreads[s].ratio[leg] = spread_ratios[s%SPREADS][leg*4+:RFT_RATIO_W];
-        end
-        // The calendar build is always leg 0 minus leg 1
-        if (!CFG.ratio_build) begin
-          regs.spreads[s].ratio[0] = RFT_RATIO_W'(1);
-          regs.spreads[s].ratio[1] = RFT_RATIO_W'(-1);
-          regs.spreads[s].ratio[2] = '0;
-        end
-        regs.thresholds[s] = thresholds[s%SPREADS];
+    arb_ctrl.gap_timeout = gap_timeout;
+    dec_ctrl.decisions_enable = decisions_enable;
+  end
+
+  // Table port
+  // The next access is chosen in the cycle in which the owner answers the last one, and a
+  // write that waits goes before a read that waits.
+  assign answer = table_busy && table_rsp_valid[sent_target];
+  assign answer_data = table_rsp[sent_target].data;
+  assign port_free = !table_busy || answer;
+  assign write_answer = answer && sent_write;
+  assign read_answer = answer && !sent_write;
+  assign read_table_now = table_address(s_axil_araddr[15:2]);
+  assign write_waiting = write_present && write_table.hit && !(table_busy && sent_write);
+  assign read_waiting = (ar_fire && read_table_now.hit)
+      || ((read_state == READ_TABLE) && !(table_busy && !sent_write));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_req_valid <= 1'b0;
+      table_busy <= 1'b0;
+      sent_write <= 1'b0;
+      sent_target <= RFT_TABLE_INSTRUMENT;
+    end else begin
+      table_req_valid <= port_free && (write_waiting || read_waiting);
+      if (port_free && write_waiting) begin
+        table_busy  <= 1'b1;
+        sent_write  <= 1'b1;
+        sent_target <= write_table.target;
+      end else if (port_free && read_waiting) begin
+        table_busy  <= 1'b1;
+        sent_write  <= 1'b0;
+        sent_target <= ar_fire ? read_table_now.target : read_table.target;
+      end else if (answer) begin
+        table_busy <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (port_free && write_waiting) begin
+      table_req.write  <= 1'b1;
+      table_req.target <= write_table.target;
+      table_req.index  <= write_table.index;
+      table_req.word   <= write_table.word;
+      table_req.data   <= write_data;
+      table_req.strobe <= write_strobe;
+    end else if (port_free && read_waiting) begin
+      table_req.write  <= 1'b0;
+      table_req.target <= ar_fire ? read_table_now.target : read_table.target;
+      table_req.index  <= ar_fire ? read_table_now.index : read_table.index;
+      table_req.word   <= ar_fire ? read_table_now.word : read_table.word;
+      table_req.data   <= '0;
+      table_req.strobe <= '0;
     end
   end
 
@@ -474,22 +460,23 @@ module rft_csr
   end
 
   // Read, first stage
-  // The large tables are split into banks. Each bank has its own copy of the
-  // read address, loaded only when the read falls in it, and picks its word
-  // into read_bank_value, so that no address bit drives the whole file.
+  // Each bank has its own copy of the read address, loaded only when the read falls in it,
+  // and picks its word into read_bank_value.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_hit <= '0;
       read_bank_address <= '0;
-    end else if (s_axil_arvalid && s_axil_arready) begin
+    end else if (ar_fire) begin
       for (int b = 0; b < READ_BANKS; b++) begin
-        read_hit[b] <= read_bank_of(s_axil_araddr[15:8]) == 5'(b);
-        if (read_bank_of(s_axil_araddr[15:8]) == 5'(b)) begin
+        read_hit[b] <= read_bank_of(s_axil_araddr[15:8]) == 3'(b);
+        if (read_bank_of(s_axil_araddr[15:8]) == 3'(b)) begin
           read_bank_address[b] <= s_axil_araddr[9:2];
         end
       end
     end
   end
+
+  assign stale_map = STALE_SPAN'(stale);
 
   for (genvar b = 0; b < READ_BANKS; b++) begin : g_read_bank
     // A bank decodes only the address bits inside its own block
@@ -543,58 +530,16 @@ module rft_csr
         bank_value[b] = '0;
         if (32'(address[7:2]) < COUNTERS) bank_value[b] = counter[address[7:2]];
       end
-    end else if (b == BANK_STALE) begin : g_stale
+    end else begin : g_stale
       always_comb begin
         bank_value[b] = '0;
         if (address[7:5] == 3'd0) begin
-          bank_value[b] = stale[address[4:2]*32+:32];
+          bank_value[b] = stale_map[address[4:2]*32+:32];
         end else if (address[7:0] == RFT_REG_CHANNEL_STATE[7:0]) begin
           for (int c = 0; c < CHANNELS; c++) begin
             bank_value[b][c]   = channel_state[c].started;
             bank_value[b][4+c] = channel_state[c].gap_running;
           end
-        end
-      end
-    end else if (b < BANK_SPREAD) begin : g_instrument
-      always_comb begin
-        int unsigned index;
-        bank_value[b] = '0;
-        index = (b - BANK_INSTRUMENT) * INSTRUMENT_BANK + 32'(address[8:2]);
-        if (index < INSTRUMENTS) begin
-          bank_value[b][8] = inst_enable[index];
-          bank_value[b][RFT_CHANNEL_W-1:0] = inst_channel[index];
-        end
-      end
-    end else if (b < BANK_THRESHOLD) begin : g_spread
-      always_comb begin
-        int unsigned index;
-        bank_value[b] = '0;
-        index = (b - BANK_SPREAD) * SPREAD_BANK + 32'(address[9:5]);
-        if (index < SPREADS) begin
-          case (address[4:2])
-            SPREAD_CTRL: bank_value[b] = 32'(spread_ctrl[index]);
-            SPREAD_LEGS: bank_value[b] = spread_legs[index];
-            SPREAD_RATIOS: bank_value[b] = 32'(spread_ratios[index]);
-            default: ;
-          endcase
-        end
-      end
-    end else begin : g_threshold
-      always_comb begin
-        int unsigned index;
-        logic        direction;
-        bank_value[b] = '0;
-        index = (b - BANK_THRESHOLD) * THRESHOLD_BANK + 32'(address[8:6]);
-        direction = address[5];
-        if (index < SPREADS) begin
-          case (address[4:2])
-            THRESHOLD_CTRL: bank_value[b] = 32'(thresholds[index][direction].enable);
-            THRESHOLD_LIMIT_LO: bank_value[b] = thresholds[index][direction].limit[31:0];
-            THRESHOLD_LIMIT_HI: bank_value[b] = 32'(thresholds[index][direction].limit[35:32]);
-            THRESHOLD_MIN: bank_value[b] = 32'(thresholds[index][direction].min_quantity);
-            THRESHOLD_MAX: bank_value[b] = 32'(thresholds[index][direction].max_quantity);
-            default: ;
-          endcase
         end
       end
     end
@@ -608,12 +553,19 @@ module rft_csr
   assign read_is_tob = (read_address == RFT_REG_TOB_PRICE) ||
       (read_address == RFT_REG_TOB_QUANTITY);
 
+  // A table read is answered straight from the owner's answer, and held from the next cycle
+  // on if the master is not ready. Registering it first would put a waiting read one cycle
+  // past its bound when a table write took the port ahead of it.
+  assign s_axil_rvalid = rvalid_q || read_answer;
+  assign s_axil_rdata = rvalid_q ? rdata_q : answer_data;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_state <= READ_IDLE;
       read_address <= '0;
-      s_axil_rvalid <= 1'b0;
-      s_axil_rdata <= '0;
+      read_table <= '0;
+      rvalid_q <= 1'b0;
+      rdata_q <= '0;
       tob_req_valid <= 1'b0;
     end else begin
       tob_req_valid <= 1'b0;
@@ -621,7 +573,8 @@ module rft_csr
         READ_IDLE: begin
           if (s_axil_arvalid && s_axil_arready) begin
             read_address <= {s_axil_araddr[15:2], 2'b00};
-            read_state   <= READ_SELECT;
+            read_table   <= read_table_now;
+            read_state   <= read_table_now.hit ? READ_TABLE : READ_SELECT;
           end
         end
         READ_SELECT: begin
@@ -633,23 +586,30 @@ module rft_csr
           end
         end
         READ_MERGE: begin
-          s_axil_rdata <= '0;
+          rdata_q <= '0;
           for (int b = 0; b < READ_BANKS; b++) begin
-            if (read_hit[b]) s_axil_rdata <= read_bank_value[b];
+            if (read_hit[b]) rdata_q <= read_bank_value[b];
           end
-          s_axil_rvalid <= 1'b1;
+          rvalid_q   <= 1'b1;
           read_state <= READ_RESPOND;
         end
         READ_TOB: begin
           if (tob_rsp_valid) begin
-            s_axil_rdata <= (read_address == RFT_REG_TOB_PRICE) ? tob_rsp.price : tob_rsp.quantity;
-            s_axil_rvalid <= 1'b1;
+            rdata_q <= (read_address == RFT_REG_TOB_PRICE) ? tob_rsp.price : tob_rsp.quantity;
+            rvalid_q <= 1'b1;
             read_state <= READ_RESPOND;
+          end
+        end
+        READ_TABLE: begin
+          if (read_answer) begin
+            rdata_q <= answer_data;
+            rvalid_q <= !s_axil_rready;
+            read_state <= s_axil_rready ? READ_IDLE : READ_RESPOND;
           end
         end
         default: begin
           if (s_axil_rready) begin
-            s_axil_rvalid <= 1'b0;
+            rvalid_q   <= 1'b0;
             read_state <= READ_IDLE;
           end
         end
@@ -660,8 +620,14 @@ module rft_csr
   assign tob_req_instrument = tob_instrument;
   assign tob_req_side = tob_side;
 
-  // AXI4-Lite handshakes
+  // AXI4-Lite handshakes and the table port
 `ifndef SYNTHESIS
+  localparam int unsigned TABLE_ANSWER_MAX = 3;
+  localparam int unsigned TABLE_ACCESS_MAX = 8;
+
+  logic write_last_handshake;
+  assign write_last_handshake = write_present && (aw_fire || w_fire);
+
   property write_response_held;
     @(posedge clk) disable iff (!rst_n) s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid;
   endproperty
@@ -682,13 +648,42 @@ module rft_csr
         s_axil_bvalid
     ) |-> $past(
         write_go
-    );
+    ) || write_answer;
+  endproperty
+  property table_one_outstanding;
+    @(posedge clk) disable iff (!rst_n) table_busy && !answer |=> !table_req_valid;
+  endproperty
+  property table_answer_expected;
+    @(posedge clk) disable iff (!rst_n)
+        table_rsp_valid != '0 |-> table_busy && !table_req_valid
+        && (table_rsp_valid == (RFT_TABLES'(1) << sent_target));
+  endproperty
+  property table_answer_bound;
+    @(posedge clk) disable iff (!rst_n) table_req_valid |-> ##[1:TABLE_ANSWER_MAX] answer;
+  endproperty
+  property table_write_first;
+    @(posedge clk) disable iff (!rst_n)
+        port_free && write_waiting |=> table_req_valid && table_req.write;
+  endproperty
+  property table_write_bound;
+    @(posedge clk) disable iff (!rst_n)
+        write_last_handshake && write_table.hit |-> ##[1:TABLE_ACCESS_MAX] s_axil_bvalid;
+  endproperty
+  property table_read_bound;
+    @(posedge clk) disable iff (!rst_n)
+        ar_fire && read_table_now.hit |-> ##[1:TABLE_ACCESS_MAX] s_axil_rvalid;
   endproperty
   assert property (write_response_held);
   assert property (read_response_held);
   assert property (read_one_at_a_time);
   assert property (tob_answer_expected);
   assert property (write_response_after_write);
+  assert property (table_one_outstanding);
+  assert property (table_answer_expected);
+  assert property (table_answer_bound);
+  assert property (table_write_first);
+  assert property (table_write_bound);
+  assert property (table_read_bound);
 `endif
 
 endmodule
