@@ -1,26 +1,29 @@
-// Receiver of one market-data or snapshot line. Every beat is registered and
-// the header is checked as it passes. A frame that passes takes the line's
-// next tag, and each 32-byte message is realigned from the last five beats and
-// leaves two cycles after the beat that completes it. The verdict follows two
-// cycles after tlast, or after the cycle in which the duration limit ran out.
+// Receiver of one market-data or snapshot line. Every beat is registered and the header is
+// checked as it passes. A frame that passes takes the line's next tag, and each 32-byte
+// message is realigned from the last five beats, checked against the receiver's own copy of
+// the instrument table and sent two cycles after the beat that completes it. The verdict
+// follows two cycles after tlast, or after the cycle in which the duration limit ran out.
 module rft_rx
   import rft_pkg::*;
 #(
     parameter rft_cfg_t CFG = RFT_CFG_CALENDAR,
-    parameter bit SNAPSHOT = 1'b0
+    parameter bit SNAPSHOT = 1'b0,
+    parameter type table_req_t = rft_table_req_t
 ) (
-    input  logic                       clk,
+    input  logic                          clk,
     // The assertions' disable iff reads rst_n synchronously
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                       rst_n,
+    input  logic                          rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  rft_regs_t                  regs,
-    input  logic      [RFT_AXIS_W-1:0] s_axis_tdata,
-    input  logic      [RFT_KEEP_W-1:0] s_axis_tkeep,
-    input  logic                       s_axis_tvalid,
-    output logic                       s_axis_tready,
-    input  logic                       s_axis_tlast,
-    input  logic                       s_axis_tuser,
+    input  rft_rx_ctrl_t                  ctrl,
+    input  logic                          table_req_valid,
+    input  table_req_t                    table_req,
+    input  logic         [RFT_AXIS_W-1:0] s_axis_tdata,
+    input  logic         [RFT_KEEP_W-1:0] s_axis_tkeep,
+    input  logic                          s_axis_tvalid,
+    output logic                          s_axis_tready,
+    input  logic                          s_axis_tlast,
+    input  logic                          s_axis_tuser,
 
     output logic             msg_valid,
     output rft_rx_msg_t      msg,
@@ -36,6 +39,7 @@ module rft_rx
   localparam int unsigned HISTORY = 4;
   localparam int unsigned WINDOW = HISTORY + 1;
   localparam int unsigned TAG_W = CFG.tag_width;
+  localparam int unsigned INST_INDEX_W = rft_clog2(CFG.instruments);
 
   localparam logic [INDEX_W-1:0] HEADER_BEAT = INDEX_W'(5);
   localparam logic [INDEX_W-1:0] FIRST_MESSAGE_BEAT = INDEX_W'(9);
@@ -56,52 +60,70 @@ module rft_rx
   } rx_state_e;
 
   // Input register
-  logic                                               beat_valid;
-  logic           [   RFT_AXIS_W-1:0]                 beat_data;
-  logic           [   RFT_KEEP_W-1:0]                 beat_keep;
-  logic                                               beat_last;
-  logic                                               beat_user;
-  logic           [      HISTORY-1:0][RFT_AXIS_W-1:0] history;
+  logic                                                  beat_valid;
+  logic            [     RFT_AXIS_W-1:0]                 beat_data;
+  logic            [     RFT_KEEP_W-1:0]                 beat_keep;
+  logic                                                  beat_last;
+  logic                                                  beat_user;
+  logic            [        HISTORY-1:0][RFT_AXIS_W-1:0] history;
 
   // Frame state
-  rx_state_e                                          state_q;
-  rx_state_e                                          state_next;
-  logic           [      INDEX_W-1:0]                 beat_index;
-  logic           [        AGE_W-1:0]                 age_q;
-  logic           [        AGE_W-1:0]                 age_next;
-  logic                                               limit_reached_q;
-  logic                                               partial_q;
-  logic                                               partial_beat;
-  logic           [        TAG_W-1:0]                 next_tag_q;
-  logic           [        TAG_W-1:0]                 frame_tag_q;
-  logic           [RFT_CHANNEL_W-1:0]                 frame_channel_q;
+  rx_state_e                                             state_q;
+  rx_state_e                                             state_next;
+  logic            [        INDEX_W-1:0]                 beat_index;
+  logic            [          AGE_W-1:0]                 age_q;
+  logic            [          AGE_W-1:0]                 age_next;
+  logic                                                  limit_reached_q;
+  logic                                                  partial_q;
+  logic                                                  partial_beat;
+  logic            [          TAG_W-1:0]                 next_tag_q;
+  logic            [          TAG_W-1:0]                 frame_tag_q;
+  logic            [  RFT_CHANNEL_W-1:0]                 frame_channel_q;
+
+  // Instrument table copy
+  rft_inst_entry_t [CFG.instruments-1:0]                 instruments;
+  logic                                                  instrument_write;
 
   // Header and payload units
-  logic                                               vlan;
-  logic                                               header_ok;
-  logic           [RFT_CHANNEL_W-1:0]                 header_channel;
-  logic           [      INDEX_W-1:0]                 end_beat;
-  logic                                               checksum_zero;
-  logic                                               checksum_ok;
-  rft_msg_t                                           message;
-  logic                                               well_formed;
+  logic                                                  vlan;
+  logic                                                  header_ok;
+  logic            [  RFT_CHANNEL_W-1:0]                 header_channel;
+  logic            [        INDEX_W-1:0]                 end_beat;
+  logic                                                  checksum_zero;
+  logic                                                  checksum_ok;
+  rft_msg_t                                              message;
+  logic                                                  well_formed;
 
   // Events of the current beat
-  logic                                               in_frame;
-  logic                                               first_beat;
-  logic                                               expired;
-  logic           [   RFT_KEEP_W-1:0]                 head_keep;
-  logic                                               head_complete;
-  logic                                               header_beat;
-  logic                                               header_pass;
-  logic                                               header_drop;
-  logic                                               body_beat;
-  logic                                               message_slot;
-  logic                                               frame_done;
-  logic                                               end_now;
-  rft_end_cause_e                                     cause;
-  logic                                               truncated;
-  logic                                               too_long;
+  logic                                                  in_frame;
+  logic                                                  first_beat;
+  logic                                                  expired;
+  logic            [     RFT_KEEP_W-1:0]                 head_keep;
+  logic                                                  head_complete;
+  logic                                                  header_beat;
+  logic                                                  header_pass;
+  logic                                                  header_drop;
+  logic                                                  body_beat;
+  logic                                                  message_slot;
+  logic                                                  frame_done;
+  logic                                                  end_now;
+  rft_end_cause_e                                        cause;
+  logic                                                  truncated;
+  logic                                                  too_long;
+
+  // Instrument table copy, written from the table port in the request cycle
+  assign instrument_write = table_req_valid && table_req.write
+      && (table_req.target == RFT_TABLE_INSTRUMENT) && (table_req.word == '0)
+      && (32'(table_req.index) < CFG.instruments);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      instruments <= '0;
+    end else if (instrument_write) begin
+      instruments[table_req.index[INST_INDEX_W-1:0]] <= rft_inst_write(
+          instruments[table_req.index[INST_INDEX_W-1:0]], table_req.data, table_req.strobe);
+    end
+  end
 
   // Input register
   always_ff @(posedge clk or negedge rst_n) begin
@@ -226,7 +248,7 @@ module rft_rx
         partial_q <= (partial_q && !first_beat) || partial_beat;
       end
       age_q <= age_next;
-      limit_reached_q <= (age_next >= regs.duration_limit);
+      limit_reached_q <= (age_next >= ctrl.duration_limit);
       if (header_pass) begin
         frame_tag_q <= next_tag_q;
         frame_channel_q <= header_channel;
@@ -281,7 +303,7 @@ module rft_rx
   ) u_header (
       .clk(clk),
       .rst_n(rst_n),
-      .regs(regs),
+      .ctrl(ctrl),
       .beat_valid(beat_valid),
       .beat_index(beat_index),
       .beat_data(beat_data),
@@ -312,7 +334,7 @@ module rft_rx
       .SNAPSHOT(SNAPSHOT),
       .WINDOW(WINDOW)
   ) u_message (
-      .regs(regs),
+      .instruments(instruments),
       .vlan(vlan),
       .channel(frame_channel_q),
       .window({beat_data, history}),
@@ -395,6 +417,10 @@ module rft_rx
   a_tag_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       start_valid |-> start.tag == RFT_TAG_W'(expected_tag_q));
+
+  a_message_instrument_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_valid |-> 32'(msg.msg.instrument) < CFG.instruments);
 
   a_message_in_body :
   assert property (@(posedge clk) disable iff (!rst_n) message_slot |-> state_q == RX_BODY);

@@ -12,24 +12,24 @@ module rft_rx_header
     parameter bit SNAPSHOT = 1'b0,
     parameter int unsigned INDEX_W = 8
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
+    input  logic                             clk,
+    input  logic                             rst_n,
     // Only the channel fields are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  rft_regs_t                     regs,
+    input  rft_rx_ctrl_t                     ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                          beat_valid,
-    input  logic      [      INDEX_W-1:0] beat_index,
+    input  logic                             beat_valid,
+    input  logic         [      INDEX_W-1:0] beat_index,
     // The top two bytes of a beat are only read one beat later, as previous_data
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic      [   RFT_AXIS_W-1:0] beat_data,
+    input  logic         [   RFT_AXIS_W-1:0] beat_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      [   RFT_AXIS_W-1:0] previous_data,
-    output logic                          vlan,
-    output logic                          header_ok,
-    output logic      [RFT_CHANNEL_W-1:0] channel,
-    output logic      [      INDEX_W-1:0] end_beat,
-    output logic                          checksum_zero
+    input  logic         [   RFT_AXIS_W-1:0] previous_data,
+    output logic                             vlan,
+    output logic                             header_ok,
+    output logic         [RFT_CHANNEL_W-1:0] channel,
+    output logic         [      INDEX_W-1:0] end_beat,
+    output logic                             checksum_zero
 );
 
   localparam int unsigned WORDS = RFT_AXIS_W / 16;
@@ -124,7 +124,7 @@ module rft_rx_header
       if (beat_index == ADDRESS_BEAT) begin
         ip_ok_q <= (ip_sum[15:0] == ~16'(ip_sum[IP_SUM_W-1:16]));
         for (int c = 0; c < CFG.channels; c++) begin
-          group_hit_q[c] <= (regs.group_addr[c] == '0) || (regs.group_addr[c] == destination);
+          group_hit_q[c] <= (ctrl.group_addr[c] == '0) || (ctrl.group_addr[c] == destination);
         end
       end
       if (beat_index == CHECKSUM_BEAT) begin
@@ -149,8 +149,8 @@ module rft_rx_header
   always_comb begin
     port_hit = '0;
     for (int c = 0; c < CFG.channels; c++) begin
-      port_hit[c] = regs.channel_enable[c]
-          && (port == (SNAPSHOT ? regs.snap_port[c] : regs.incr_port[c]));
+      port_hit[c] = ctrl.channel_enable[c]
+          && (port == (SNAPSHOT ? ctrl.snap_port[c] : ctrl.incr_port[c]));
     end
   end
 

@@ -6,20 +6,18 @@ module rft_rx_message
     parameter bit SNAPSHOT = 1'b0,
     parameter int unsigned WINDOW = 5
 ) (
-    // Only the instrument fields are read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  rft_regs_t                                     regs,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                          vlan,
-    input  logic      [RFT_CHANNEL_W-1:0]                 channel,
-    input  logic      [       WINDOW-1:0][RFT_AXIS_W-1:0] window,
-    output rft_msg_t                                      message,
-    output logic                                          well_formed
+    input  rft_inst_entry_t [CFG.instruments-1:0]                 instruments,
+    input  logic                                                  vlan,
+    input  logic            [  RFT_CHANNEL_W-1:0]                 channel,
+    input  logic            [         WINDOW-1:0][RFT_AXIS_W-1:0] window,
+    output rft_msg_t                                              message,
+    output logic                                                  well_formed
 );
 
   localparam int unsigned WINDOW_BYTES = WINDOW * RFT_KEEP_W;
   localparam int unsigned OFFSET = 2;
   localparam int unsigned OFFSET_VLAN = 6;
+  localparam int unsigned INST_INDEX_W = rft_clog2(CFG.instruments);
 
   // Byte positions inside a message
   localparam int unsigned TYPE_BYTE = 0;
@@ -38,7 +36,7 @@ module rft_rx_message
   logic [7:0] message_type;
   logic [7:0] level;
   logic [RFT_INST_ID_W-1:0] instrument;
-  logic [RFT_INST_W-1:0] index;
+  logic [INST_INDEX_W-1:0] index;
   logic type_ok;
   logic level_ok;
   logic instrument_ok;
@@ -61,7 +59,7 @@ module rft_rx_message
   assign message_type = message_byte[TYPE_BYTE];
   assign level = message_byte[LEVEL_BYTE];
   assign instrument = {message_byte[INSTRUMENT_BYTE], message_byte[INSTRUMENT_BYTE+1]};
-  assign index = instrument[RFT_INST_W-1:0];
+  assign index = instrument[INST_INDEX_W-1:0];
 
   // Field decode
   always_comb begin
@@ -86,7 +84,7 @@ module rft_rx_message
 
   assign level_ok = (level < 8'(CFG.levels));
   assign instrument_ok = (instrument < RFT_INST_ID_W'(CFG.instruments))
-      && regs.inst_enable[index] && (regs.inst_channel[index] == channel);
+      && instruments[index].enable && (instruments[index].channel == channel);
   assign well_formed = type_ok && level_ok && instrument_ok;
 
 endmodule
