@@ -77,131 +77,171 @@ module rft_top
 
   localparam int unsigned SLOTS = CFG.legs + 1;
 
-  // Configuration and counters
-  rft_regs_t                                                    regs;
-  rft_rx_counts_t                                               rx_a_counts;
-  rft_rx_counts_t                                               rx_b_counts;
-  rft_rx_counts_t                                               rx_s_counts;
-  rft_arb_counts_t                                              arb_counts;
-  rft_book_counts_t                                             book_counts;
-  rft_recov_counts_t                                            recov_counts;
-  rft_syst_counts_t                                             syst_counts;
-  rft_dec_counts_t                                              dec_counts;
-  rft_channel_state_t [   RFT_CHANNELS_MAX-1:0]                 channel_state;
+  // Rows, ladders and the structs that carry them, sized by the configuration
+  typedef rft_level_t [CFG.levels-1:0] row_t;
+  typedef rft_code_t [CFG.levels-1:0] code_row_t;
+  typedef rft_ladder_level_t [CFG.levels-1:0] ladder_t;
+
+  typedef struct packed {
+    logic [RFT_INST_W-1:0] instrument;
+    logic [RFT_SEQ_W-1:0]  seq;
+    row_t                  bid;
+    row_t                  ask;
+  } snap_write_t;
+
+  typedef struct packed {
+    row_t bid;
+    row_t ask;
+    logic uncorrectable;
+  } mirror_rsp_t;
+
+  typedef struct packed {
+    logic [RFT_SPREAD_W-1:0]                       spread;
+    rft_tags_t                                     tags;
+    logic                                          kill;
+    rft_spread_def_t                               definition;
+    logic [RFT_KINDS-1:0]                          ladder_valid;
+    ladder_t [RFT_KINDS-1:0]                       ladders;
+    logic [1:0][RFT_LEGS_MAX-1:0][RFT_PRICE_W-1:0] leg_price;
+  } tail_t;
+
+  typedef rft_table_req_t table_req_t;
+  typedef rft_table_rsp_t table_rsp_t;
+
+  // Unit control, table port and counters
+  rft_rx_ctrl_t                                              rx_ctrl;
+  rft_arb_ctrl_t                                             arb_ctrl;
+  rft_dec_ctrl_t                                             dec_ctrl;
+  logic                                                      table_req_valid;
+  table_req_t                                                table_req;
+  logic               [      RFT_TABLES-1:0]                 table_rsp_valid;
+  table_rsp_t         [      RFT_TABLES-1:0]                 table_rsp;
+  rft_rx_counts_t                                            rx_a_counts;
+  rft_rx_counts_t                                            rx_b_counts;
+  rft_rx_counts_t                                            rx_s_counts;
+  rft_arb_counts_t                                           arb_counts;
+  rft_book_counts_t                                          book_counts;
+  rft_recov_counts_t                                         recov_counts;
+  rft_syst_counts_t                                          syst_counts;
+  rft_dec_counts_t                                           dec_counts;
+  rft_channel_state_t [RFT_CHANNELS_MAX-1:0]                 channel_state;
 
   // Receivers
-  logic                                                         rx_a_msg_valid;
-  rft_rx_msg_t                                                  rx_a_msg;
-  logic                                                         rx_a_start_valid;
-  rft_frame_start_t                                             rx_a_start;
-  logic                                                         rx_a_end_valid;
-  rft_frame_end_t                                               rx_a_end;
-  logic                                                         rx_b_msg_valid;
-  rft_rx_msg_t                                                  rx_b_msg;
-  logic                                                         rx_b_start_valid;
-  rft_frame_start_t                                             rx_b_start;
-  logic                                                         rx_b_end_valid;
-  rft_frame_end_t                                               rx_b_end;
-  logic                                                         rx_s_msg_valid;
-  rft_rx_msg_t                                                  rx_s_msg;
+  logic                                                      rx_a_msg_valid;
+  rft_rx_msg_t                                               rx_a_msg;
+  logic                                                      rx_a_start_valid;
+  rft_frame_start_t                                          rx_a_start;
+  logic                                                      rx_a_end_valid;
+  rft_frame_end_t                                            rx_a_end;
+  logic                                                      rx_b_msg_valid;
+  rft_rx_msg_t                                               rx_b_msg;
+  logic                                                      rx_b_start_valid;
+  rft_frame_start_t                                          rx_b_start;
+  logic                                                      rx_b_end_valid;
+  rft_frame_end_t                                            rx_b_end;
+  logic                                                      rx_s_msg_valid;
+  rft_rx_msg_t                                               rx_s_msg;
   // Snapshot frames need no start event, because they are committed whole at their end
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                         rx_s_start_valid;
-  rft_frame_start_t                                             rx_s_start;
+  logic                                                      rx_s_start_valid;
+  rft_frame_start_t                                          rx_s_start;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                         rx_s_end_valid;
-  rft_frame_end_t                                               rx_s_end;
+  logic                                                      rx_s_end_valid;
+  rft_frame_end_t                                            rx_s_end;
 
   // Line events after frame kills
-  logic                                                         line_a_msg_valid;
-  logic                                                         line_a_end_valid;
-  rft_frame_end_t                                               line_a_end;
-  logic                                                         line_b_msg_valid;
-  logic                                                         line_b_end_valid;
-  rft_frame_end_t                                               line_b_end;
-  logic                                                         kill_valid;
-  logic                                                         kill_line;
-  logic               [          RFT_TAG_W-1:0]                 kill_tag;
-  logic               [                    1:0]                 line_hold;
+  logic                                                      line_a_msg_valid;
+  logic                                                      line_a_end_valid;
+  rft_frame_end_t                                            line_a_end;
+  logic                                                      line_b_msg_valid;
+  logic                                                      line_b_end_valid;
+  rft_frame_end_t                                            line_b_end;
+  logic                                                      kill_valid;
+  logic                                                      kill_line;
+  logic               [       RFT_TAG_W-1:0]                 kill_tag;
+  logic               [                 1:0]                 line_hold;
 
   // Classifier stream and sequencing
-  logic                                                         cls_valid;
-  logic                                                         cls_ready;
-  rft_cls_t                                                     cls;
-  logic                                                         journal_room;
-  logic                                                         journal_wait;
-  logic                                                         ahead_valid;
-  rft_cls_t                                                     ahead;
-  logic                                                         drain_valid;
-  logic                                                         drain_ready;
-  rft_cls_t                                                     drain;
-  logic                                                         redo_valid;
-  logic                                                         redo_ready;
-  rft_cls_t                                                     redo;
-  logic                                                         retire_valid;
-  rft_seq_event_t                                               retire;
-  logic                                                         rewind_valid;
-  rft_seq_event_t                                               rewind;
-  logic                                                         start_valid;
-  rft_seq_event_t                                               start;
-  logic                                                         floor_raise_valid;
-  logic               [      RFT_CHANNEL_W-1:0]                 floor_raise_channel;
-  logic               [          RFT_SEQ_W-1:0]                 floor_raise_seq;
-  logic                                                         expiry_valid;
-  logic               [      RFT_CHANNEL_W-1:0]                 expiry_channel;
-  logic                                                         rollback_active;
+  logic                                                      cls_valid;
+  logic                                                      cls_ready;
+  rft_cls_t                                                  cls;
+  logic                                                      journal_room;
+  logic                                                      journal_wait;
+  logic                                                      ahead_valid;
+  rft_cls_t                                                  ahead;
+  logic                                                      drain_valid;
+  logic                                                      drain_ready;
+  rft_cls_t                                                  drain;
+  logic                                                      redo_valid;
+  logic                                                      redo_ready;
+  rft_cls_t                                                  redo;
+  logic                                                      retire_valid;
+  rft_seq_event_t                                            retire;
+  logic                                                      rewind_valid;
+  rft_seq_event_t                                            rewind;
+  logic                                                      start_valid;
+  rft_seq_event_t                                            start;
+  logic                                                      floor_raise_valid;
+  logic               [   RFT_CHANNEL_W-1:0]                 floor_raise_channel;
+  logic               [       RFT_SEQ_W-1:0]                 floor_raise_seq;
+  logic                                                      expiry_valid;
+  logic               [   RFT_CHANNEL_W-1:0]                 expiry_channel;
+  logic                                                      rollback_active;
 
   // Books, staleness and recovery
-  logic               [RFT_INSTRUMENTS_MAX-1:0]                 stale;
-  logic               [RFT_INSTRUMENTS_MAX-1:0]                 journal_applied;
-  logic                                                         stale_req_valid;
-  rft_stale_req_t                                               stale_req;
-  logic                                                         stale_event_valid;
-  rft_stale_event_t                                             stale_event;
-  logic                                                         snap_write_valid;
-  logic                                                         snap_write_ready;
-  rft_snap_write_t                                              snap_write;
-  logic                                                         replay_valid;
-  logic                                                         replay_ready;
-  rft_cls_t                                                     replay;
-  logic                                                         pool_push_valid;
-  rft_cls_t                                                     pool_push;
-  logic                                                         touch_valid;
-  logic                                                         unfail_valid;
-  logic                                                         pool_closing;
-  logic                                                         scan_valid;
-  logic               [         RFT_INST_W-1:0]                 scan_instrument;
-  logic               [          RFT_SEQ_W-1:0]                 scan_seq;
-  logic                                                         scan_done;
-  logic               [         RFT_INST_W-1:0]                 unfail_instrument;
-  rft_cls_t                                                     touch;
-  rft_tags_t                                                    spec_tags;
+  logic               [ CFG.instruments-1:0]                 stale;
+  logic               [ CFG.instruments-1:0]                 journal_applied;
+  logic                                                      stale_req_valid;
+  rft_stale_req_t                                            stale_req;
+  logic                                                      stale_event_valid;
+  rft_stale_event_t                                          stale_event;
+  logic                                                      snap_write_valid;
+  logic                                                      snap_write_ready;
+  snap_write_t                                               snap_write;
+  logic                                                      replay_valid;
+  logic                                                      replay_ready;
+  rft_cls_t                                                  replay;
+  logic                                                      pool_push_valid;
+  rft_cls_t                                                  pool_push;
+  logic                                                      touch_valid;
+  logic                                                      unfail_valid;
+  logic                                                      pool_closing;
+  logic                                                      scan_valid;
+  logic               [      RFT_INST_W-1:0]                 scan_instrument;
+  logic               [       RFT_SEQ_W-1:0]                 scan_seq;
+  logic                                                      scan_done;
+  logic               [      RFT_INST_W-1:0]                 unfail_instrument;
+  rft_cls_t                                                  touch;
+  rft_tags_t                                                 spec_tags;
 
   // Jobs
-  logic               [              SLOTS-1:0]                 mirror_read;
-  logic               [              SLOTS-1:0][RFT_INST_W-1:0] mirror_instrument;
-  rft_mirror_rsp_t    [              SLOTS-1:0]                 mirror_rsp;
-  logic                                                         issue_valid;
-  logic               [       RFT_SPREAD_W-1:0]                 issue_spread;
-  logic                                                         head_valid;
-  rft_head_t                                                    head;
-  logic                                                         tail_valid;
-  rft_tail_t                                                    tail;
+  logic               [           SLOTS-1:0]                 mirror_read;
+  logic               [           SLOTS-1:0][RFT_INST_W-1:0] mirror_instrument;
+  mirror_rsp_t        [           SLOTS-1:0]                 mirror_rsp;
+  logic                                                      issue_valid;
+  logic               [    RFT_SPREAD_W-1:0]                 issue_spread;
+  logic                                                      head_valid;
+  rft_head_t                                                 head;
+  logic                                                      tail_valid;
+  tail_t                                                     tail;
 
   // Top-of-book readout
-  logic                                                         tob_req_valid;
-  logic               [         RFT_INST_W-1:0]                 tob_req_instrument;
-  logic                                                         tob_req_side;
-  logic                                                         tob_rsp_valid;
-  rft_level_t                                                   tob_rsp;
+  logic                                                      tob_req_valid;
+  logic               [      RFT_INST_W-1:0]                 tob_req_instrument;
+  logic                                                      tob_req_side;
+  logic                                                      tob_rsp_valid;
+  rft_level_t                                                tob_rsp;
 
   rft_rx #(
       .CFG(CFG),
-      .SNAPSHOT(1'b0)
+      .SNAPSHOT(1'b0),
+      .table_req_t(table_req_t)
   ) u_rx_a (
       .clk(clk),
       .rst_n(rst_n),
-      .regs(regs),
+      .ctrl(rx_ctrl),
+      .table_req_valid(table_req_valid),
+      .table_req(table_req),
       .s_axis_tdata(s_axis_a_tdata),
       .s_axis_tkeep(s_axis_a_tkeep),
       .s_axis_tvalid(s_axis_a_tvalid),
@@ -219,11 +259,14 @@ module rft_top
 
   rft_rx #(
       .CFG(CFG),
-      .SNAPSHOT(1'b0)
+      .SNAPSHOT(1'b0),
+      .table_req_t(table_req_t)
   ) u_rx_b (
       .clk(clk),
       .rst_n(rst_n),
-      .regs(regs),
+      .ctrl(rx_ctrl),
+      .table_req_valid(table_req_valid),
+      .table_req(table_req),
       .s_axis_tdata(s_axis_b_tdata),
       .s_axis_tkeep(s_axis_b_tkeep),
       .s_axis_tvalid(s_axis_b_tvalid),
@@ -241,11 +284,14 @@ module rft_top
 
   rft_rx #(
       .CFG(CFG),
-      .SNAPSHOT(1'b1)
+      .SNAPSHOT(1'b1),
+      .table_req_t(table_req_t)
   ) u_rx_s (
       .clk(clk),
       .rst_n(rst_n),
-      .regs(regs),
+      .ctrl(rx_ctrl),
+      .table_req_valid(table_req_valid),
+      .table_req(table_req),
       .s_axis_tdata(s_axis_snap_tdata),
       .s_axis_tkeep(s_axis_snap_tkeep),
       .s_axis_tvalid(s_axis_snap_tvalid),
@@ -300,7 +346,7 @@ module rft_top
   ) u_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .regs(regs),
+      .ctrl(arb_ctrl),
       .a_msg_valid(line_a_msg_valid),
       .a_msg(rx_a_msg),
       .a_end_valid(line_a_end_valid),
@@ -340,11 +386,17 @@ module rft_top
   );
 
   rft_book #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .row_t(row_t),
+      .code_row_t(code_row_t),
+      .snap_write_t(snap_write_t),
+      .mirror_rsp_t(mirror_rsp_t),
+      .table_req_t(table_req_t)
   ) u_book (
       .clk(clk),
       .rst_n(rst_n),
-      .regs(regs),
+      .table_req_valid(table_req_valid),
+      .table_req(table_req),
       .channel_state(channel_state),
       .cls_valid(cls_valid),
       .cls_ready(cls_ready),
@@ -405,11 +457,18 @@ module rft_top
   );
 
   rft_recov #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .row_t(row_t),
+      .snap_write_t(snap_write_t),
+      .table_req_t(table_req_t),
+      .table_rsp_t(table_rsp_t)
   ) u_recov (
       .clk(clk),
       .rst_n(rst_n),
-      .regs(regs),
+      .table_req_valid(table_req_valid),
+      .table_req(table_req),
+      .table_rsp_valid(table_rsp_valid[RFT_TABLE_INSTRUMENT]),
+      .table_rsp(table_rsp[RFT_TABLE_INSTRUMENT]),
       .snap_msg_valid(rx_s_msg_valid),
       .snap_msg(rx_s_msg),
       .snap_end_valid(rx_s_end_valid),
@@ -457,11 +516,20 @@ module rft_top
   );
 
   rft_syst #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .row_t(row_t),
+      .ladder_t(ladder_t),
+      .mirror_rsp_t(mirror_rsp_t),
+      .tail_t(tail_t),
+      .table_req_t(table_req_t),
+      .table_rsp_t(table_rsp_t)
   ) u_syst (
       .clk(clk),
       .rst_n(rst_n),
-      .regs(regs),
+      .table_req_valid(table_req_valid),
+      .table_req(table_req),
+      .table_rsp_valid(table_rsp_valid[RFT_TABLE_SPREAD]),
+      .table_rsp(table_rsp[RFT_TABLE_SPREAD]),
       .cls_valid(cls_valid && cls_ready),
       .cls(cls),
       .touch_valid(touch_valid),
@@ -489,12 +557,20 @@ module rft_top
 
   rft_dec #(
       .CFG(CFG),
+      .ladder_t(ladder_t),
+      .tail_t(tail_t),
+      .table_req_t(table_req_t),
+      .table_rsp_t(table_rsp_t),
       .ladder_req_t(ladder_req_t),
       .ladder_rsp_t(ladder_rsp_t)
   ) u_dec (
       .clk(clk),
       .rst_n(rst_n),
-      .regs(regs),
+      .ctrl(dec_ctrl),
+      .table_req_valid(table_req_valid),
+      .table_req(table_req),
+      .table_rsp_valid(table_rsp_valid[RFT_TABLE_THRESHOLD]),
+      .table_rsp(table_rsp[RFT_TABLE_THRESHOLD]),
       .stale(stale),
       .a_start_valid(rx_a_start_valid),
       .a_start(rx_a_start),
@@ -526,7 +602,9 @@ module rft_top
   );
 
   rft_csr #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .table_req_t(table_req_t),
+      .table_rsp_t(table_rsp_t)
   ) u_csr (
       .clk(clk),
       .rst_n(rst_n),
@@ -549,7 +627,13 @@ module rft_top
       .s_axil_rresp(s_axil_rresp),
       .s_axil_rvalid(s_axil_rvalid),
       .s_axil_rready(s_axil_rready),
-      .regs(regs),
+      .rx_ctrl(rx_ctrl),
+      .arb_ctrl(arb_ctrl),
+      .dec_ctrl(dec_ctrl),
+      .table_req_valid(table_req_valid),
+      .table_req(table_req),
+      .table_rsp_valid(table_rsp_valid),
+      .table_rsp(table_rsp),
       .rollback_active(rollback_active),
       .channel_state(channel_state),
       .stale(stale),
