@@ -2,14 +2,16 @@
 module rft_rx_formal
   import rft_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_n,
-    input rft_regs_t                  regs,
-    input logic      [RFT_AXIS_W-1:0] s_axis_tdata,
-    input logic      [RFT_KEEP_W-1:0] s_axis_tkeep,
-    input logic                       s_axis_tvalid,
-    input logic                       s_axis_tlast,
-    input logic                       s_axis_tuser
+    input logic                            clk,
+    input logic                            rst_n,
+    input rft_rx_ctrl_t                    ctrl,
+    input logic                            table_req_valid,
+    input rft_table_req_t                  table_req,
+    input logic           [RFT_AXIS_W-1:0] s_axis_tdata,
+    input logic           [RFT_KEEP_W-1:0] s_axis_tkeep,
+    input logic                            s_axis_tvalid,
+    input logic                            s_axis_tlast,
+    input logic                            s_axis_tuser
 );
 
   localparam rft_cfg_t CFG = '{
@@ -51,7 +53,9 @@ module rft_rx_formal
     ) u_rx (
         .clk(clk),
         .rst_n(rst_n),
-        .regs(regs),
+        .ctrl(ctrl),
+        .table_req_valid(table_req_valid),
+        .table_req(table_req),
         .s_axis_tdata(s_axis_tdata),
         .s_axis_tkeep(s_axis_tkeep),
         .s_axis_tvalid(s_axis_tvalid),
