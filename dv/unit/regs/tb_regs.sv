@@ -46,40 +46,56 @@ module tb_regs;
     int unsigned j;
   } field_t;
 
-  logic                                         clk;
-  logic                                         rst_n;
-  logic               [                   15:0] awaddr;
-  logic                                         awvalid;
-  logic                                         awready;
-  logic               [                   31:0] wdata;
-  logic                                         wvalid;
-  logic                                         wready;
-  logic                                         bvalid;
-  logic                                         bready;
-  logic               [                   15:0] araddr;
-  logic                                         arvalid;
-  logic                                         arready;
-  logic               [                   31:0] rdata;
-  logic                                         rvalid;
-  logic                                         rready;
-  rft_regs_t                                    regs;
-  logic                                         rollback_active;
-  rft_channel_state_t [   RFT_CHANNELS_MAX-1:0] channel_state;
-  logic               [RFT_INSTRUMENTS_MAX-1:0] stale;
-  logic                                         tob_req_valid;
-  logic               [         RFT_INST_W-1:0] tob_req_instrument;
-  logic                                         tob_req_side;
-  logic                                         tob_rsp_valid;
-  rft_level_t                                   tob_rsp;
-  rft_rx_counts_t                               rx_a_counts;
-  rft_rx_counts_t                               rx_b_counts;
-  rft_rx_counts_t                               rx_s_counts;
-  rft_arb_counts_t                              arb_counts;
-  rft_book_counts_t                             book_counts;
-  rft_recov_counts_t                            recov_counts;
-  rft_syst_counts_t                             syst_counts;
-  rft_dec_counts_t                              dec_counts;
-  logic               [                    1:0] unused_resp;
+  // Everything a register write can move: the unit control outputs and the three tables
+  typedef struct packed {
+    rft_rx_ctrl_t                          rx;
+    rft_arb_ctrl_t                         arb;
+    rft_dec_ctrl_t                         dec;
+    rft_inst_entry_t [CFG.instruments-1:0] instruments;
+    rft_spread_def_t [CFG.spreads-1:0]     spreads;
+    rft_threshold_t [CFG.spreads-1:0][1:0] thresholds;
+  } view_t;
+
+  logic                                      clk;
+  logic                                      rst_n;
+  logic               [                15:0] awaddr;
+  logic                                      awvalid;
+  logic                                      awready;
+  logic               [                31:0] wdata;
+  logic                                      wvalid;
+  logic                                      wready;
+  logic                                      bvalid;
+  logic                                      bready;
+  logic               [                15:0] araddr;
+  logic                                      arvalid;
+  logic                                      arready;
+  logic               [                31:0] rdata;
+  logic                                      rvalid;
+  logic                                      rready;
+  rft_rx_ctrl_t                              rx_ctrl;
+  rft_arb_ctrl_t                             arb_ctrl;
+  rft_dec_ctrl_t                             dec_ctrl;
+  logic                                      table_req_valid;
+  rft_table_req_t                            table_req;
+  logic               [      RFT_TABLES-1:0] table_rsp_valid;
+  rft_table_rsp_t     [      RFT_TABLES-1:0] table_rsp;
+  logic                                      rollback_active;
+  rft_channel_state_t [RFT_CHANNELS_MAX-1:0] channel_state;
+  logic               [ CFG.instruments-1:0] stale;
+  logic                                      tob_req_valid;
+  logic               [      RFT_INST_W-1:0] tob_req_instrument;
+  logic                                      tob_req_side;
+  logic                                      tob_rsp_valid;
+  rft_level_t                                tob_rsp;
+  rft_rx_counts_t                            rx_a_counts;
+  rft_rx_counts_t                            rx_b_counts;
+  rft_rx_counts_t                            rx_s_counts;
+  rft_arb_counts_t                           arb_counts;
+  rft_book_counts_t                          book_counts;
+  rft_recov_counts_t                         recov_counts;
+  rft_syst_counts_t                          syst_counts;
+  rft_dec_counts_t                           dec_counts;
+  logic               [                 1:0] unused_resp;
 
   rft_csr #(
       .CFG(CFG)
@@ -105,7 +121,13 @@ module tb_regs;
       .s_axil_rresp(),
       .s_axil_rvalid(rvalid),
       .s_axil_rready(rready),
-      .regs(regs),
+      .rx_ctrl(rx_ctrl),
+      .arb_ctrl(arb_ctrl),
+      .dec_ctrl(dec_ctrl),
+      .table_req_valid(table_req_valid),
+      .table_req(table_req),
+      .table_rsp_valid(table_rsp_valid),
+      .table_rsp(table_rsp),
       .rollback_active(rollback_active),
       .channel_state(channel_state),
       .stale(stale),
@@ -133,6 +155,107 @@ module tb_regs;
     tob_rsp.price <= TOB_PRICE;
     tob_rsp.quantity <= TOB_QUANTITY;
   end
+
+  // Table owners. A write lands at the end of its request cycle, and the owner of the addressed
+  // table answers one to three cycles after the request, with the word read through the
+  // package's register functions or with zero for a write. Indices past the configured count
+  // are ignored and read zero.
+  rft_inst_entry_t [CFG.instruments-1:0]      instruments;
+  rft_spread_def_t [    CFG.spreads-1:0]      spreads;
+  rft_threshold_t  [    CFG.spreads-1:0][1:0] thresholds;
+  rft_table_req_t                             owner_request;
+  logic                                       owner_busy;
+  int unsigned                                owner_wait;
+
+  function automatic logic [31:0] table_read(input rft_table_req_t request);
+    int unsigned index;
+    index = int'(request.index);
+    case (request.target)
+      RFT_TABLE_INSTRUMENT: begin
+        if (index < CFG.instruments && request.word == '0) return rft_inst_read(instruments[index]);
+      end
+      RFT_TABLE_SPREAD: begin
+        if (index < CFG.spreads) return rft_spread_read(spreads[index], request.word);
+      end
+      RFT_TABLE_THRESHOLD: begin
+        if (index / 2 < CFG.spreads) begin
+          return rft_threshold_read(thresholds[index/2][index%2], request.word);
+        end
+      end
+      default: ;
+    endcase
+    return '0;
+  endfunction
+
+  task automatic table_write(input rft_table_req_t request);
+    int unsigned index;
+    index = int'(request.index);
+    case (request.target)
+      RFT_TABLE_INSTRUMENT: begin
+        if (index < CFG.instruments && request.word == '0) begin
+          instruments[index] = rft_inst_write(instruments[index], request.data, request.strobe);
+        end
+      end
+      RFT_TABLE_SPREAD: begin
+        if (index < CFG.spreads) begin
+          spreads[index] =
+              rft_spread_write(spreads[index], request.word, request.data, request.strobe);
+        end
+      end
+      RFT_TABLE_THRESHOLD: begin
+        if (index / 2 < CFG.spreads) begin
+          thresholds[index/2][index%2] = rft_threshold_write(
+              thresholds[index/2][index%2], request.word, request.data, request.strobe);
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  task automatic table_answer(input rft_table_req_t request);
+    table_rsp_valid[request.target] <= 1'b1;
+    table_rsp[request.target].data  <= request.write ? '0 : table_read(request);
+  endtask
+
+  always @(posedge clk) begin
+    int unsigned latency;
+    table_rsp_valid <= '0;
+    table_rsp <= '0;
+    if (!rst_n) begin
+      owner_busy <= 1'b0;
+      instruments = '0;
+      spreads = '0;
+      thresholds = '0;
+    end else if (table_req_valid) begin
+      if (table_req.write) table_write(table_req);
+      latency = $urandom_range(3, 1);
+      if (latency == 1) begin
+        table_answer(table_req);
+      end else begin
+        owner_request <= table_req;
+        owner_busy <= 1'b1;
+        owner_wait <= latency - 2;
+      end
+    end else if (owner_busy) begin
+      if (owner_wait == 0) begin
+        owner_busy <= 1'b0;
+        table_answer(owner_request);
+      end else begin
+        owner_wait <= owner_wait - 1;
+      end
+    end
+  end
+
+  function automatic view_t view();
+    view_t current;
+    current.rx = rx_ctrl;
+    current.arb = arb_ctrl;
+    current.dec = dec_ctrl;
+    current.instruments = instruments;
+    current.spreads = spreads;
+    current.thresholds = thresholds;
+    return current;
+  endfunction
 
   // AXI4-Lite master. Inputs change just after a clock edge, so ready is sampled before the next.
   task automatic write_word(input logic [15:0] address, input logic [31:0] data);
@@ -182,30 +305,30 @@ module tb_regs;
   endtask
 
   // One field instance as the register file drives it
-  function automatic logic [63:0] field_value(const ref rft_regs_t regs,
+  function automatic logic [63:0] field_value(const ref view_t state,
                                               input logic [RFT_INST_W:0] select, input field_t f);
     case (f.kind)
-      F_DECISIONS: return 64'(regs.decisions_enable);
-      F_GAP_TIMEOUT: return 64'(regs.gap_timeout);
-      F_DURATION: return 64'(regs.duration_limit);
+      F_DECISIONS: return 64'(state.dec.decisions_enable);
+      F_GAP_TIMEOUT: return 64'(state.arb.gap_timeout);
+      F_DURATION: return 64'(state.rx.duration_limit);
       F_TOB_INSTRUMENT: return 64'(select[RFT_INST_W-1:0]);
       F_TOB_SIDE: return 64'(select[RFT_INST_W]);
-      F_CHANNEL_ENABLE: return 64'(regs.channel_enable[f.i]);
-      F_INCR_PORT: return 64'(regs.incr_port[f.i]);
-      F_SNAP_PORT: return 64'(regs.snap_port[f.i]);
-      F_GROUP: return 64'(regs.group_addr[f.i]);
-      F_INST_ENABLE: return 64'(regs.inst_enable[f.i]);
-      F_INST_CHANNEL: return 64'(regs.inst_channel[f.i]);
-      F_SPREAD_ENABLE: return 64'(regs.spreads[f.i].enable);
-      F_LISTED_ENABLE: return 64'(regs.spreads[f.i].listed_enable);
-      F_LISTED: return 64'(regs.spreads[f.i].listed);
-      F_LEG: return 64'(regs.spreads[f.i].leg[f.j]);
-      F_RATIO: return 64'(regs.spreads[f.i].ratio[f.j]);
-      F_THRESHOLD_ENABLE: return 64'(regs.thresholds[f.i][f.j].enable);
-      F_LIMIT_LO: return 64'(regs.thresholds[f.i][f.j].limit[31:0]);
-      F_LIMIT_HI: return 64'(regs.thresholds[f.i][f.j].limit[RFT_IPRICE_W-1:32]);
-      F_MIN: return 64'(regs.thresholds[f.i][f.j].min_quantity);
-      F_MAX: return 64'(regs.thresholds[f.i][f.j].max_quantity);
+      F_CHANNEL_ENABLE: return 64'(state.rx.channel_enable[f.i]);
+      F_INCR_PORT: return 64'(state.rx.incr_port[f.i]);
+      F_SNAP_PORT: return 64'(state.rx.snap_port[f.i]);
+      F_GROUP: return 64'(state.rx.group_addr[f.i]);
+      F_INST_ENABLE: return 64'(state.instruments[f.i].enable);
+      F_INST_CHANNEL: return 64'(state.instruments[f.i].channel);
+      F_SPREAD_ENABLE: return 64'(state.spreads[f.i].enable);
+      F_LISTED_ENABLE: return 64'(state.spreads[f.i].listed_enable);
+      F_LISTED: return 64'(state.spreads[f.i].listed);
+      F_LEG: return 64'(state.spreads[f.i].leg[f.j]);
+      F_RATIO: return 64'(state.spreads[f.i].ratio[f.j]);
+      F_THRESHOLD_ENABLE: return 64'(state.thresholds[f.i][f.j].enable);
+      F_LIMIT_LO: return 64'(state.thresholds[f.i][f.j].limit[31:0]);
+      F_LIMIT_HI: return 64'(state.thresholds[f.i][f.j].limit[RFT_IPRICE_W-1:32]);
+      F_MIN: return 64'(state.thresholds[f.i][f.j].min_quantity);
+      F_MAX: return 64'(state.thresholds[f.i][f.j].max_quantity);
       default: return '0;
     endcase
   endfunction
@@ -297,11 +420,11 @@ module tb_regs;
       fields.push_back('{F_SNAP_PORT, c, 0});
       fields.push_back('{F_GROUP, c, 0});
     end
-    for (int i = 0; i < RFT_INSTRUMENTS_MAX; i++) begin
+    for (int i = 0; i < CFG.instruments; i++) begin
       fields.push_back('{F_INST_ENABLE, i, 0});
       fields.push_back('{F_INST_CHANNEL, i, 0});
     end
-    for (int s = 0; s < RFT_SPREADS_MAX; s++) begin
+    for (int s = 0; s < CFG.spreads; s++) begin
       fields.push_back('{F_SPREAD_ENABLE, s, 0});
       fields.push_back('{F_LISTED_ENABLE, s, 0});
       fields.push_back('{F_LISTED, s, 0});
@@ -360,7 +483,7 @@ module tb_regs;
     line("RFT_INSTRUMENTS", CFG.instruments);
     line("RFT_SPREADS", CFG.spreads);
     line("RFT_CHANNELS", CFG.channels);
-    line("RFT_DIRECTIONS", $size(regs.thresholds, 2));
+    line("RFT_DIRECTIONS", $size(thresholds, 2));
     line("RFT_DIR_BUY", 32'(RFT_DIR_BUY));
     line("RFT_DIR_SELL", 32'(RFT_DIR_SELL));
     line("RFT_BEAT_TYPE_SHIFT", $bits(rft_decision_beat_t) - $bits(rft_beat_e));
@@ -382,9 +505,9 @@ module tb_regs;
   // is then mapped bit by bit with a walking one
   task automatic probe_writes();
     logic [31:0] original;
-    rft_regs_t previous;
-    rft_regs_t written;
-    rft_regs_t walked;
+    view_t previous;
+    view_t written;
+    view_t walked;
     logic [RFT_INST_W:0] select_previous;
     logic [RFT_INST_W:0] select_written;
     logic [RFT_INST_W:0] select_walked;
@@ -402,10 +525,10 @@ module tb_regs;
       logic [15:0] address;
       address = 16'(word * 4);
       read_word(address, original);
-      previous = regs;
+      previous = view();
       select_previous = tob_select();
       write_word(address, '1);
-      written = regs;
+      written = view();
       select_written = tob_select();
       if (written != previous || select_written != select_previous) begin
         found = 1'b0;
@@ -422,7 +545,7 @@ module tb_regs;
           orderly = 1'b1;
           for (int b = 0; b < 32; b++) begin
             write_word(address, 32'(1) << b);
-            walked = regs;
+            walked = view();
             select_walked = tob_select();
             value = field_value(walked, select_walked, fields[n]);
             if (value != '0) begin
@@ -695,8 +818,8 @@ module tb_regs;
     repeat (2) @(posedge clk);
     #0.1;
 
-    line("RFT_GAP_TIMEOUT_RESET", regs.gap_timeout);
-    line("RFT_DURATION_LIMIT_RESET", 32'(regs.duration_limit));
+    line("RFT_GAP_TIMEOUT_RESET", arb_ctrl.gap_timeout);
+    line("RFT_DURATION_LIMIT_RESET", 32'(rx_ctrl.duration_limit));
     print_package();
     probe_reads();
     probe_writes();
