@@ -41,8 +41,9 @@ ports is specified in the interface specification. Types are those of
      - staging and reorder windows, snapshot ingest and acceptance, the stale
        map, the replay pool and per-instrument replay
    * - ``rft_syst``
-     - event masks, ready bitmap, scheduler and coalescing, mirror reads, the
-       ten two-stage cells, the merge and the implied-out walks
+     - the spread table, event masks, ready bitmap, scheduler and coalescing,
+       mirror reads, one two-stage cell per level, the merge and the
+       implied-out walks
    * - ``rft_dec``
      - thresholds, decisions, retracts and squash, the result RAM and the
        ladder read port, notifications, the output arbiter
@@ -194,6 +195,35 @@ nothing later is. ``rft_syst`` returns a queued spread to the event mask when
 a message touches one of its instruments before the job has started, which is
 what keeps a job from reading the middle of a later event. The classifier
 never holds a message for a queued spread.
+
+Spread table
+------------
+
+``rft_syst`` keeps the spread table in flops, one ``rft_spread_def_t`` per
+spread, and answers every ``SPREAD`` access on the table access port in the
+cycle after the request, read or write. A write lands at the end of its
+request cycle. The scheduler compares every reported instrument with every
+entry in one cycle, so the table cannot sit in a RAM. The unit also keeps its
+own copy of the instrument channels, taken from ``INSTRUMENT`` writes, for
+the sweep that tells the rollback which spreads use the instruments of each
+channel. The sweep refreshes one spread per cycle, so a channel change
+reaches it within ``CFG.spreads`` cycles.
+
+A job copies its definition in its issue cycle, after ``rft_spread_in_force``
+(the calendar build replaces the ratios with +1 and -1), and carries it to
+the tail as ``tail.definition``. A write in the issue cycle itself therefore
+lands after the job has taken the old definition. ``rft_dec`` keeps that
+definition with the result row, so a row computed before a redefinition is
+still checked against the instruments that it was built from.
+
+A write to a definition word (control, legs or ratios) of an enabled spread
+queues the spread a cycle after the write, as a stale change of one of its
+instruments does, and like a stale change it waits for the end of an open
+event that has marked the spread. For example, a new listed spread on
+spread 6 with no traffic gives one job, issued two cycles after the write
+request. A spread that is disabled after the write is
+not queued. An instrument id of a definition at or beyond
+``CFG.instruments`` has no book, so the job treats it as stale.
 
 Inside ``rft_book`` the read-modify-write pipeline does need forwarding,
 because an operation reads the master three cycles before the previous
@@ -347,7 +377,8 @@ both are high.
      - level 0 of the implied-in bid and ask of one job, with the job's tags
        and validity
    * - ``tail_valid``, ``tail``
-     - every ladder of one job, written to the result RAM in one cycle
+     - every ladder of one job with the definition that the job used,
+       written to the result RAM in one cycle
    * - ``kill``
      - the job met an uncorrectable error; no decision, no write
 

@@ -158,10 +158,11 @@ bind rft_syst rft_syst_stale_check #(
 ) u_stale_check (
     .clk(clk),
     .rst_n(rst_n),
-    .regs(regs),
+    .spreads(spreads),
     .stale(stale),
     .issue_valid(issue_valid),
     .issue_spread(issue_spread),
     .tail_valid(tail_valid),
-    .tail(tail)
+    .tail_definition(tail.definition),
+    .tail_ladder_valid(tail.ladder_valid)
 );

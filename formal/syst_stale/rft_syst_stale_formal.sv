@@ -20,25 +20,42 @@ module rft_syst_stale_formal
         tag_width: 3,
         seq_width: 32
     },
-    localparam int unsigned SLOTS = CFG.legs + 1
+    localparam int unsigned SLOTS = CFG.legs + 1,
+    localparam type row_t = rft_level_t[CFG.levels-1:0],
+    localparam type ladder_t = rft_ladder_level_t[CFG.levels-1:0],
+    localparam type mirror_rsp_t = struct packed {
+      row_t bid;
+      row_t ask;
+      logic uncorrectable;
+    },
+    localparam type tail_t = struct packed {
+      logic [RFT_SPREAD_W-1:0]                       spread;
+      rft_tags_t                                     tags;
+      logic                                          kill;
+      rft_spread_def_t                               definition;
+      logic [RFT_KINDS-1:0]                          ladder_valid;
+      ladder_t [RFT_KINDS-1:0]                       ladders;
+      logic [1:0][RFT_LEGS_MAX-1:0][RFT_PRICE_W-1:0] leg_price;
+    }
 ) (
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input rft_regs_t                                  regs,
-    input logic                                       cls_valid,
-    input rft_cls_t                                   cls,
-    input logic                                       touch_valid,
-    input rft_cls_t                                   touch,
-    input logic             [RFT_INSTRUMENTS_MAX-1:0] stale,
-    input logic                                       stale_event_valid,
-    input rft_stale_event_t                           stale_event,
-    input logic                                       rollback_active,
-    input logic                                       a_end_valid,
-    input rft_frame_end_t                             a_end,
-    input logic                                       b_end_valid,
-    input rft_frame_end_t                             b_end,
-    input rft_tags_t                                  spec_tags,
-    input rft_mirror_rsp_t  [              SLOTS-1:0] mirror_rsp
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   table_req_valid,
+    input rft_table_req_t                         table_req,
+    input logic                                   cls_valid,
+    input rft_cls_t                               cls,
+    input logic                                   touch_valid,
+    input rft_cls_t                               touch,
+    input logic             [CFG.instruments-1:0] stale,
+    input logic                                   stale_event_valid,
+    input rft_stale_event_t                       stale_event,
+    input logic                                   rollback_active,
+    input logic                                   a_end_valid,
+    input rft_frame_end_t                         a_end,
+    input logic                                   b_end_valid,
+    input rft_frame_end_t                         b_end,
+    input rft_tags_t                              spec_tags,
+    input mirror_rsp_t      [          SLOTS-1:0] mirror_rsp
 );
 
   logic                                                started = 1'b0;
@@ -49,7 +66,9 @@ module rft_syst_stale_formal
   logic                                                head_valid;
   rft_head_t                                           head;
   logic                                                tail_valid;
-  rft_tail_t                                           tail;
+  tail_t                                               tail;
+  logic                                                table_rsp_valid;
+  rft_table_rsp_t                                      table_rsp;
   rft_syst_counts_t                                    counts;
 
   // Start in reset
@@ -57,11 +76,18 @@ module rft_syst_stale_formal
   always_comb if (!started) assume (!rst_n);
 
   rft_syst #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .row_t(row_t),
+      .ladder_t(ladder_t),
+      .mirror_rsp_t(mirror_rsp_t),
+      .tail_t(tail_t)
   ) u_syst (
       .clk(clk),
       .rst_n(rst_n),
-      .regs(regs),
+      .table_req_valid(table_req_valid),
+      .table_req(table_req),
+      .table_rsp_valid(table_rsp_valid),
+      .table_rsp(table_rsp),
       .cls_valid(cls_valid),
       .cls(cls),
       .touch_valid(touch_valid),
@@ -87,17 +113,19 @@ module rft_syst_stale_formal
       .counts(counts)
   );
 
+  // The checker reads the unit's own table, so the proof covers every sequence of table writes
   rft_syst_stale_check #(
       .CFG(CFG)
   ) u_check (
       .clk(clk),
       .rst_n(rst_n),
-      .regs(regs),
+      .spreads(u_syst.spreads),
       .stale(stale),
       .issue_valid(issue_valid),
       .issue_spread(issue_spread),
       .tail_valid(tail_valid),
-      .tail(tail)
+      .tail_definition(tail.definition),
+      .tail_ladder_valid(tail.ladder_valid)
   );
 
 endmodule

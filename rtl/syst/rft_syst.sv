@@ -4,38 +4,63 @@
 // Level 0 of the implied-in ladders leaves on head for the decision unit, and
 // every ladder leaves on tail when the last cell is done. The ratio build
 // spends two more cycles normalising the legs and has no implied-out ladders.
+// The unit owns the spread table and keeps a copy of the instrument channels,
+// both written through the table access port.
 module rft_syst
   import rft_pkg::*;
 #(
     parameter rft_cfg_t CFG = RFT_CFG_CALENDAR,
+    parameter type row_t = rft_level_t[CFG.levels-1:0],
+    parameter type ladder_t = rft_ladder_level_t[CFG.levels-1:0],
+    parameter type mirror_rsp_t = struct packed {
+      row_t bid;
+      row_t ask;
+      logic uncorrectable;
+    },
+    parameter type tail_t = struct packed {
+      logic [RFT_SPREAD_W-1:0]                       spread;
+      rft_tags_t                                     tags;
+      logic                                          kill;
+      rft_spread_def_t                               definition;
+      logic [RFT_KINDS-1:0]                          ladder_valid;
+      ladder_t [RFT_KINDS-1:0]                       ladders;
+      logic [1:0][RFT_LEGS_MAX-1:0][RFT_PRICE_W-1:0] leg_price;
+    },
+    parameter type table_req_t = rft_table_req_t,
+    parameter type table_rsp_t = rft_table_rsp_t,
     localparam int unsigned SLOTS = CFG.legs + 1
 ) (
-    input logic      clk,
+    input logic clk,
     // The assertions' disable iff also samples the reset
     /* verilator lint_off SYNCASYNCNET */
-    input logic      rst_n,
+    input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input rft_regs_t regs,
+
+    // Table access port, the owner of the spread table
+    input  logic       table_req_valid,
+    input  table_req_t table_req,
+    output logic       table_rsp_valid,
+    output table_rsp_t table_rsp,
 
     // Book stage reports
-    input logic                                       cls_valid,
-    input rft_cls_t                                   cls,
-    input logic                                       touch_valid,
-    input rft_cls_t                                   touch,
-    input logic             [RFT_INSTRUMENTS_MAX-1:0] stale,
-    input logic                                       stale_event_valid,
-    input rft_stale_event_t                           stale_event,
-    input logic                                       rollback_active,
-    input logic                                       a_end_valid,
-    input rft_frame_end_t                             a_end,
-    input logic                                       b_end_valid,
-    input rft_frame_end_t                             b_end,
-    input rft_tags_t                                  spec_tags,
+    input logic                                   cls_valid,
+    input rft_cls_t                               cls,
+    input logic                                   touch_valid,
+    input rft_cls_t                               touch,
+    input logic             [CFG.instruments-1:0] stale,
+    input logic                                   stale_event_valid,
+    input rft_stale_event_t                       stale_event,
+    input logic                                   rollback_active,
+    input logic                                   a_end_valid,
+    input rft_frame_end_t                         a_end,
+    input logic                                   b_end_valid,
+    input rft_frame_end_t                         b_end,
+    input rft_tags_t                              spec_tags,
 
     // Mirror reads
-    output logic            [SLOTS-1:0]                 mirror_read,
-    output logic            [SLOTS-1:0][RFT_INST_W-1:0] mirror_instrument,
-    input  rft_mirror_rsp_t [SLOTS-1:0]                 mirror_rsp,
+    output logic        [SLOTS-1:0]                 mirror_read,
+    output logic        [SLOTS-1:0][RFT_INST_W-1:0] mirror_instrument,
+    input  mirror_rsp_t [SLOTS-1:0]                 mirror_rsp,
 
     // Issued job, for the threshold fetch in rft_dec
     output logic                    issue_valid,
@@ -45,13 +70,16 @@ module rft_syst
     output logic      head_valid,
     output rft_head_t head,
     output logic      tail_valid,
-    output rft_tail_t tail,
+    output tail_t     tail,
 
     output rft_syst_counts_t counts
 );
 
   localparam int unsigned LEVELS = CFG.levels;
   localparam int unsigned LISTED = SLOTS - 1;
+  localparam int unsigned SPREAD_INDEX_W = rft_clog2(CFG.spreads);
+  localparam int unsigned INST_INDEX_W = rft_clog2(CFG.instruments);
+  localparam int unsigned DEFINITION_WORDS = 3;
 
   // Cycles from the mirror responses to the first cell, the head and the tail
   localparam int unsigned NORM_DELAY = CFG.ratio_build ? 2 : 0;
@@ -64,38 +92,107 @@ module rft_syst
     logic [RFT_SPREAD_W-1:0]                       spread;
     rft_tags_t                                     tags;
     logic                                          kill;
+    rft_spread_def_t                               definition;
     logic [RFT_KINDS-1:0]                          ladder_valid;
     logic [1:0][RFT_LEGS_MAX-1:0][RFT_PRICE_W-1:0] leg_price;
   } meta_t;
 
-  logic              [ CFG.spreads-1:0]                                    issue_onehot;
+  logic                                                                        spread_access;
+  logic                                                                        spread_write;
+  logic                                                                        spread_in_range;
+  logic                                                                        inst_write;
+  logic              [ SPREAD_INDEX_W-1:0]                                     spread_index;
+  logic              [   INST_INDEX_W-1:0]                                     inst_index;
+  rft_spread_def_t                                                             addressed;
+  rft_inst_entry_t                                                             inst_entry;
+  logic              [               31:0]                                     table_rsp_data;
 
-  logic                                                                    job_valid;
-  logic              [RFT_SPREAD_W-1:0]                                    job_spread;
-  rft_tags_t                                                               job_tags;
-  logic              [   RFT_KINDS-1:0]                                    job_ladder_valid;
-  logic              [   RFT_KINDS-1:0]                                    job_late_valid;
-  logic                                                                    job_kill;
-  logic                                                                    job_listed_enable;
-  logic              [RFT_LEGS_MAX-1:0][ RFT_RATIO_W-1:0]                  job_ratio;
-  logic              [             1:0][RFT_LEGS_MAX-1:0][RFT_PRICE_W-1:0] front_price;
+  rft_spread_def_t   [    CFG.spreads-1:0]                                     spreads;
+  logic              [CFG.instruments-1:0][RFT_CHANNEL_W-1:0]                  inst_channel;
+  logic              [    CFG.spreads-1:0]                                     redefined;
+  logic              [    CFG.spreads-1:0]                                     issue_onehot;
 
-  logic              [  TAIL_DELAY-1:0]                                    meta_valid_q;
-  meta_t             [  TAIL_DELAY-1:0]                                    meta_q;
-  meta_t                                                                   meta_entry;
+  logic                                                                        job_valid;
+  logic              [   RFT_SPREAD_W-1:0]                                     job_spread;
+  rft_tags_t                                                                   job_tags;
+  logic              [      RFT_KINDS-1:0]                                     job_ladder_valid;
+  logic              [      RFT_KINDS-1:0]                                     job_late_valid;
+  logic                                                                        job_kill;
+  rft_spread_def_t                                                             job_definition;
+  logic                                                                        job_listed_enable;
+  logic              [   RFT_LEGS_MAX-1:0][  RFT_RATIO_W-1:0]                  job_ratio;
+  logic              [                1:0][ RFT_LEGS_MAX-1:0][RFT_PRICE_W-1:0] front_price;
 
-  rft_ladder_level_t                                                       head_bid;
-  rft_ladder_level_t                                                       head_ask;
-  logic                                                                    bid_front_empty;
-  logic                                                                    ask_front_empty;
-  rft_ladder_t       [   RFT_KINDS-1:0]                                    ladders;
+  logic              [     TAIL_DELAY-1:0]                                     meta_valid_q;
+  meta_t             [     TAIL_DELAY-1:0]                                     meta_q;
+  meta_t                                                                       meta_entry;
+
+  rft_ladder_level_t                                                           head_bid;
+  rft_ladder_level_t                                                           head_ask;
+  logic                                                                        bid_front_empty;
+  logic                                                                        ask_front_empty;
+  ladder_t           [      RFT_KINDS-1:0]                                     ladders;
+
+  // Spread table and instrument channels. A write lands at the end of its request cycle, and
+  // every spread access is answered in the next cycle.
+  always_comb begin
+    spread_index = table_req.index[SPREAD_INDEX_W-1:0];
+    inst_index = table_req.index[INST_INDEX_W-1:0];
+    spread_in_range = 32'(table_req.index) < CFG.spreads;
+    spread_access = table_req_valid && (table_req.target == RFT_TABLE_SPREAD);
+    spread_write = spread_access && table_req.write && spread_in_range;
+    inst_write = table_req_valid && (table_req.target == RFT_TABLE_INSTRUMENT)
+        && table_req.write && (32'(table_req.index) < CFG.instruments);
+    addressed = spreads[spread_index];
+    inst_entry = '0;
+    inst_entry.channel = inst_channel[inst_index];
+    inst_entry = rft_inst_write(inst_entry, table_req.data, table_req.strobe);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spreads      <= '0;
+      inst_channel <= '0;
+      redefined    <= '0;
+    end else begin
+      redefined <= '0;
+      if (spread_write) begin
+        spreads[spread_index] <= rft_spread_write(
+            addressed, table_req.word, table_req.data, table_req.strobe
+        );
+        if (32'(table_req.word) < DEFINITION_WORDS) redefined[spread_index] <= 1'b1;
+      end
+      if (inst_write) inst_channel[inst_index] <= inst_entry.channel;
+    end
+  end
+
+  // Zero for a write or an index beyond the table
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_rsp_valid <= 1'b0;
+      table_rsp_data  <= '0;
+    end else begin
+      table_rsp_valid <= spread_access;
+      table_rsp_data  <= '0;
+      if (spread_access && !table_req.write && spread_in_range) begin
+        table_rsp_data <= rft_spread_read(addressed, table_req.word);
+      end
+    end
+  end
+
+  always_comb begin
+    table_rsp = '0;
+    table_rsp.data = table_rsp_data;
+  end
 
   rft_syst_sched #(
       .CFG(CFG)
   ) u_sched (
       .clk(clk),
       .rst_n(rst_n),
-      .regs(regs),
+      .spreads(spreads),
+      .inst_channel(inst_channel),
+      .redefined(redefined),
       .cls_valid(cls_valid),
       .cls(cls),
       .touch_valid(touch_valid),
@@ -115,11 +212,13 @@ module rft_syst
   );
 
   rft_syst_fetch #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .row_t(row_t),
+      .mirror_rsp_t(mirror_rsp_t)
   ) u_fetch (
       .clk(clk),
       .rst_n(rst_n),
-      .regs(regs),
+      .spreads(spreads),
       .issue_valid(issue_valid),
       .issue_onehot(issue_onehot),
       .issue_spread(issue_spread),
@@ -133,10 +232,12 @@ module rft_syst
       .job_tags(job_tags),
       .job_ladder_valid(job_ladder_valid),
       .job_kill(job_kill),
-      .job_listed_enable(job_listed_enable),
-      .job_ratio(job_ratio),
+      .job_definition(job_definition),
       .job_late_valid(job_late_valid)
   );
+
+  assign job_listed_enable = job_definition.listed_enable;
+  assign job_ratio = job_definition.ratio;
 
   // Calendar array: implied-in, consolidated and implied-out
   if (!CFG.ratio_build) begin : g_calendar
@@ -469,6 +570,7 @@ module rft_syst
     meta_entry.spread = job_spread;
     meta_entry.tags = job_tags;
     meta_entry.kill = job_kill;
+    meta_entry.definition = job_definition;
     meta_entry.ladder_valid = job_ladder_valid;
   end
 
@@ -500,9 +602,11 @@ module rft_syst
 
   always_comb begin
     tail_valid = meta_valid_q[TAIL_DELAY-1];
+    tail = '0;
     tail.spread = meta_q[TAIL_DELAY-1].spread;
     tail.tags = meta_q[TAIL_DELAY-1].tags;
     tail.kill = meta_q[TAIL_DELAY-1].kill;
+    tail.definition = meta_q[TAIL_DELAY-1].definition;
     tail.ladder_valid = meta_q[TAIL_DELAY-1].ladder_valid;
     tail.ladders = ladders;
     tail.leg_price = meta_q[TAIL_DELAY-1].leg_price;
@@ -510,10 +614,10 @@ module rft_syst
 
 `ifndef SYNTHESIS
   // Strict price order and positive quantities above the empty levels
-  function automatic logic ladder_ordered(input rft_ladder_t ladder, input logic ask);
+  function automatic logic ladder_ordered(input ladder_t ladder, input logic ask);
     logic ordered;
     ordered = 1'b1;
-    for (int unsigned l = 0; l + 1 < RFT_LEVELS_MAX; l++) begin
+    for (int unsigned l = 0; l + 1 < LEVELS; l++) begin
       if (ladder[l].quantity == '0) begin
         ordered = ordered && (ladder[l+1].quantity == '0);
       end else if (ladder[l+1].quantity != '0) begin
@@ -533,6 +637,9 @@ module rft_syst
     if (!rst_n) issue_history_q <= '0;
     else issue_history_q <= {issue_history_q[ISSUE_TO_HEAD-2:0], issue_valid};
   end
+
+  redefined_onehot_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(redefined));
 
   head_latency_a :
   assert property (@(posedge clk) disable iff (!rst_n)

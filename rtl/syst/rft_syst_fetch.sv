@@ -7,38 +7,41 @@ module rft_syst_fetch
   import rft_pkg::*;
 #(
     parameter rft_cfg_t CFG = RFT_CFG_CALENDAR,
+    parameter type row_t = rft_level_t[CFG.levels-1:0],
+    parameter type mirror_rsp_t = struct packed {
+      row_t bid;
+      row_t ask;
+      logic uncorrectable;
+    },
     localparam int unsigned SLOTS = CFG.legs + 1
 ) (
-    input logic      clk,
+    input logic clk,
     // The assertions' disable iff also samples the reset
     /* verilator lint_off SYNCASYNCNET */
-    input logic      rst_n,
+    input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    // The register struct is shared by every unit and this one reads only the spread table
-    /* verilator lint_off UNUSEDSIGNAL */
-    input rft_regs_t regs,
-    /* verilator lint_on UNUSEDSIGNAL */
+
+    input rft_spread_def_t [CFG.spreads-1:0] spreads,
 
     input logic                    issue_valid,
     input logic [ CFG.spreads-1:0] issue_onehot,
     input logic [RFT_SPREAD_W-1:0] issue_spread,
 
-    input logic      [RFT_INSTRUMENTS_MAX-1:0] stale,
-    input rft_tags_t                           spec_tags,
+    input logic      [CFG.instruments-1:0] stale,
+    input rft_tags_t                       spec_tags,
 
     // Mirror reads
-    output logic            [SLOTS-1:0]                 mirror_read,
-    output logic            [SLOTS-1:0][RFT_INST_W-1:0] mirror_instrument,
-    input  rft_mirror_rsp_t [SLOTS-1:0]                 mirror_rsp,
+    output logic        [SLOTS-1:0]                 mirror_read,
+    output logic        [SLOTS-1:0][RFT_INST_W-1:0] mirror_instrument,
+    input  mirror_rsp_t [SLOTS-1:0]                 mirror_rsp,
 
     // Job at the first cell, in the cycle of the mirror responses
-    output logic                                          job_valid,
-    output logic      [RFT_SPREAD_W-1:0]                  job_spread,
-    output rft_tags_t                                     job_tags,
-    output logic      [   RFT_KINDS-1:0]                  job_ladder_valid,
-    output logic                                          job_kill,
-    output logic                                          job_listed_enable,
-    output logic      [RFT_LEGS_MAX-1:0][RFT_RATIO_W-1:0] job_ratio,
+    output logic                               job_valid,
+    output logic            [RFT_SPREAD_W-1:0] job_spread,
+    output rft_tags_t                          job_tags,
+    output logic            [   RFT_KINDS-1:0] job_ladder_valid,
+    output logic                               job_kill,
+    output rft_spread_def_t                    job_definition,
 
     // Validity at the second look, a cycle after the job reaches the first cell
     output logic [RFT_KINDS-1:0] job_late_valid
@@ -46,6 +49,7 @@ module rft_syst_fetch
 
   localparam int unsigned FIRST_DEPTH = RFT_JOB_READ_DELAY;
   localparam int unsigned DEPTH = RFT_JOB_READ_DELAY + RFT_MIRROR_LAT;
+  localparam int unsigned INST_INDEX_W = rft_clog2(CFG.instruments);
 
   typedef struct packed {
     logic [RFT_SPREAD_W-1:0] spread;
@@ -55,33 +59,40 @@ module rft_syst_fetch
     logic [SLOTS-1:0]        slot_checked;
   } job_t;
 
-  logic            [              DEPTH-1:0] valid_q;
-  job_t            [              DEPTH-1:0] job_q;
-  job_t                                      job_issue;
-  logic            [RFT_INSTRUMENTS_MAX-1:0] stale_q;
-  logic            [RFT_INSTRUMENTS_MAX-1:0] stale_before_q;
-  logic            [RFT_INSTRUMENTS_MAX-1:0] stale_late_q;
-  rft_spread_def_t                           definition_late_q;
-  logic            [              SLOTS-1:0] unused_late_checked;
-  logic            [          RFT_KINDS-1:0] ladder_valid;
-  logic            [              SLOTS-1:0] slot_checked;
-  logic            [              SLOTS-1:0] slot_error;
+  logic            [          DEPTH-1:0] valid_q;
+  job_t            [          DEPTH-1:0] job_q;
+  job_t                                  job_issue;
+  logic            [CFG.instruments-1:0] stale_q;
+  logic            [CFG.instruments-1:0] stale_before_q;
+  logic            [CFG.instruments-1:0] stale_late_q;
+  rft_spread_def_t                       definition_late_q;
+  logic            [          SLOTS-1:0] unused_late_checked;
+  logic            [      RFT_KINDS-1:0] ladder_valid;
+  logic            [          SLOTS-1:0] slot_checked;
+  logic            [          SLOTS-1:0] slot_error;
 
-  // Copy at issue
+  // Copy at issue, with the ratios that the build puts in force
   always_comb begin
     job_issue = '0;
     job_issue.spread = issue_spread;
     job_issue.tags = spec_tags;
     for (int unsigned s = 0; s < CFG.spreads; s++) begin
-      if (issue_onehot[s]) job_issue.definition = job_issue.definition | regs.spreads[s];
+      if (issue_onehot[s]) job_issue.definition = job_issue.definition | spreads[s];
     end
+    job_issue.definition = rft_spread_in_force(job_issue.definition, CFG.ratio_build);
   end
+
+  // An id beyond the instrument table has no book and counts as stale
+  function automatic logic stale_in(input logic [CFG.instruments-1:0] map,
+                                    input logic [RFT_INST_W-1:0] instrument);
+    return (32'(instrument) >= CFG.instruments) || map[INST_INDEX_W'(instrument)];
+  endfunction
 
   // Ladder validity and checked slots of a definition against a stale map. The enable bit
   // is the scheduler's business and goes unread here.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [RFT_KINDS+SLOTS-1:0] validity(
-      input rft_spread_def_t definition, input logic [RFT_INSTRUMENTS_MAX-1:0] map);
+  function automatic logic [RFT_KINDS+SLOTS-1:0] validity(input rft_spread_def_t definition,
+                                                          input logic [CFG.instruments-1:0] map);
     logic [RFT_LEGS_MAX-1:0] leg_ok;
     logic [RFT_LEGS_MAX-1:0] leg_used;
     logic                    listed_ok;
@@ -92,9 +103,9 @@ module rft_syst_fetch
     leg_used = '0;
     for (int unsigned k = 0; k < CFG.legs; k++) begin
       leg_used[k] = !CFG.ratio_build || (definition.ratio[k] != '0);
-      leg_ok[k]   = !leg_used[k] || !map[definition.leg[k]];
+      leg_ok[k]   = !leg_used[k] || !stale_in(map, definition.leg[k]);
     end
-    listed_ok = definition.listed_enable && !map[definition.listed];
+    listed_ok = definition.listed_enable && !stale_in(map, definition.listed);
     legs_ok = &leg_ok && (|leg_used);
 
     kinds = '0;
@@ -167,8 +178,7 @@ module rft_syst_fetch
     job_tags = job_q[DEPTH-1].tags;
     job_ladder_valid = job_q[DEPTH-1].ladder_valid;
     job_kill = |slot_error;
-    job_listed_enable = job_q[DEPTH-1].definition.listed_enable;
-    job_ratio = job_q[DEPTH-1].definition.ratio;
+    job_definition = job_q[DEPTH-1].definition;
   end
 
 `ifndef SYNTHESIS

@@ -14,9 +14,13 @@ module rft_syst_sched
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
 
+    // Spread table and instrument channels
+    input rft_spread_def_t [    CFG.spreads-1:0]                    spreads,
+    input logic            [CFG.instruments-1:0][RFT_CHANNEL_W-1:0] inst_channel,
+    input logic            [    CFG.spreads-1:0]                    redefined,
+
     // Shared structs of which the scheduler reads only a few fields
     /* verilator lint_off UNUSEDSIGNAL */
-    input rft_regs_t        regs,
     input logic             cls_valid,
     input rft_cls_t         cls,
     input logic             touch_valid,
@@ -45,26 +49,36 @@ module rft_syst_sched
   localparam int unsigned HISTORY = CFG.journal_depth;
   localparam int unsigned HISTORY_W = rft_clog2(HISTORY);
   localparam int unsigned SCAN_W = rft_clog2(SPREADS);
+  localparam int unsigned INST_INDEX_W = rft_clog2(CFG.instruments);
 
   typedef logic [SPREADS-1:0] spread_set_t;
 
   // Spreads built from an instrument, as a leg or as the enabled listed spread
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic spread_set_t spreads_using(input rft_regs_t table_regs,
-                                                input logic [RFT_INST_W-1:0] instrument);
+  function automatic spread_set_t spreads_using(input logic [RFT_INST_W-1:0] instrument);
     spread_set_t uses;
     for (int unsigned s = 0; s < SPREADS; s++) begin
-      uses[s] = table_regs.spreads[s].listed_enable && (table_regs.spreads[s].listed == instrument);
+      uses[s] = spreads[s].listed_enable && (spreads[s].listed == instrument);
       // A leg with ratio 0 is not part of a ratio spread
       for (int unsigned k = 0; k < CFG.legs; k++) begin
-        uses[s] = uses[s] || ((table_regs.spreads[s].leg[k] == instrument)
-            && (!CFG.ratio_build || (table_regs.spreads[s].ratio[k] != '0)));
+        uses[s] = uses[s] || ((spreads[s].leg[k] == instrument)
+            && (!CFG.ratio_build || (spreads[s].ratio[k] != '0)));
       end
-      uses[s] = uses[s] && table_regs.spreads[s].enable;
+      uses[s] = uses[s] && spreads[s].enable;
     end
     return uses;
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Channel of an instrument as a one-hot set, empty for an id beyond the table
+  function automatic logic [CHANNELS-1:0] channel_set(input logic [RFT_INST_W-1:0] instrument);
+    logic [CHANNELS-1:0] set;
+    set = '0;
+    if (32'(instrument) < CFG.instruments) begin
+      for (int unsigned c = 0; c < CHANNELS; c++) begin
+        set[c] = 32'(inst_channel[INST_INDEX_W'(instrument)]) == c;
+      end
+    end
+    return set;
+  endfunction
 
   function automatic spread_set_t lowest_one(input spread_set_t bits);
     spread_set_t first;
@@ -122,7 +136,7 @@ module rft_syst_sched
   logic            [     COUNT_W-1:0]               coalesced_count;
 
   always_comb begin
-    for (int unsigned s = 0; s < SPREADS; s++) enabled[s] = regs.spreads[s].enable;
+    for (int unsigned s = 0; s < SPREADS; s++) enabled[s] = spreads[s].enable;
   end
 
   // Round-robin pick, starting after the last issued spread
@@ -148,9 +162,9 @@ module rft_syst_sched
   always_comb begin
     cls_apply = cls_valid && (cls.cls == RFT_CLS_APPLY);
     event_end = cls_apply && cls.msg.end_of_event;
-    cls_match = cls_apply ? spreads_using(regs, cls.msg.instrument[RFT_INST_W-1:0]) : '0;
-    touch_match = touch_valid ? spreads_using(regs, touch.msg.instrument[RFT_INST_W-1:0]) : '0;
-    stale_match = stale_event_valid ? spreads_using(regs, stale_event.instrument) : '0;
+    cls_match = cls_apply ? spreads_using(cls.msg.instrument[RFT_INST_W-1:0]) : '0;
+    touch_match = touch_valid ? spreads_using(touch.msg.instrument[RFT_INST_W-1:0]) : '0;
+    stale_match = stale_event_valid ? spreads_using(stale_event.instrument) : '0;
 
     moved = '0;
     for (int unsigned c = 0; c < CHANNELS; c++) begin
@@ -166,10 +180,11 @@ module rft_syst_sched
       if (touch_valid && (32'(touch.channel) == c)) mask_d[c] = mask_d[c] | touch_match;
     end
 
-    // A stale change leaves a spread that an open event has marked to that event's end
+    // A stale change or a redefinition leaves a spread that an open event has marked to that
+    // event's end
     marked = '0;
     for (int unsigned c = 0; c < CHANNELS; c++) marked = marked | mask_d[c];
-    stale_queued = stale_match & ~marked;
+    stale_queued = (stale_match | (redefined & enabled)) & ~marked;
 
     // A bad frame end cancels the decisions of every job that carried its tag, so those
     // spreads are queued again once the rollback has finished
@@ -261,20 +276,14 @@ module rft_syst_sched
   // Channels of the instruments of each spread, refreshed one spread per cycle. A register
   // write reaches this table within one sweep, which the rollback return tolerates.
   always_comb begin
-    scan_def = regs.spreads[scan_q];
+    scan_def = spreads[scan_q];
     scan_channels = '0;
     for (int unsigned k = 0; k < CFG.legs; k++) begin
       if (scan_def.enable && (!CFG.ratio_build || (scan_def.ratio[k] != '0))) begin
-        for (int unsigned c = 0; c < CHANNELS; c++) begin
-          if (32'(regs.inst_channel[scan_def.leg[k]]) == c) scan_channels[c] = 1'b1;
-        end
+        scan_channels = scan_channels | channel_set(scan_def.leg[k]);
       end
     end
-    for (int unsigned c = 0; c < CHANNELS; c++) begin
-      if (scan_def.listed_enable && (32'(regs.inst_channel[scan_def.listed]) == c)) begin
-        scan_channels[c] = 1'b1;
-      end
-    end
+    if (scan_def.listed_enable) scan_channels = scan_channels | channel_set(scan_def.listed);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -22,9 +22,19 @@ module tb_syst;
   localparam int unsigned READ_TO_HEAD = RFT_MIRROR_LAT + NORM_DELAY + 2;
   localparam int unsigned READ_TO_TAIL = RFT_MIRROR_LAT + NORM_DELAY + 2 * LEVELS + 1;
 
+  // Tables as the tests want them, written to the unit through its table access port
+  typedef struct packed {
+    logic [RFT_INSTRUMENTS_MAX-1:0][RFT_CHANNEL_W-1:0] inst_channel;
+    rft_spread_def_t [RFT_SPREADS_MAX-1:0]             spreads;
+  } tables_t;
+
   logic                                                       clk;
   logic                                                       rst_n;
-  rft_regs_t                                                  regs;
+  tables_t                                                    tables;
+  logic                                                       table_req_valid;
+  rft_table_req_t                                             table_req;
+  logic                                                       table_rsp_valid;
+  rft_table_rsp_t                                             table_rsp;
   logic                                                       cls_valid;
   rft_cls_t                                                   cls;
   logic                                                       touch_valid;
@@ -41,6 +51,8 @@ module tb_syst;
   logic             [              SLOTS-1:0]                 mirror_read;
   logic             [              SLOTS-1:0][RFT_INST_W-1:0] mirror_instrument;
   rft_mirror_rsp_t  [              SLOTS-1:0]                 mirror_rsp;
+  logic                                                       issue_valid;
+  logic             [       RFT_SPREAD_W-1:0]                 issue_spread;
   logic                                                       head_valid;
   rft_head_t                                                  head;
   logic                                                       tail_valid;
@@ -52,7 +64,10 @@ module tb_syst;
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
-      .regs(regs),
+      .table_req_valid(table_req_valid),
+      .table_req(table_req),
+      .table_rsp_valid(table_rsp_valid),
+      .table_rsp(table_rsp),
       .cls_valid(cls_valid),
       .cls(cls),
       .touch_valid(touch_valid),
@@ -69,6 +84,8 @@ module tb_syst;
       .mirror_read(mirror_read),
       .mirror_instrument(mirror_instrument),
       .mirror_rsp(mirror_rsp),
+      .issue_valid(issue_valid),
+      .issue_spread(issue_spread),
       .head_valid(head_valid),
       .head(head),
       .tail_valid(tail_valid),
@@ -133,6 +150,126 @@ module tb_syst;
     if (errors == 0) first_error = message;
     errors++;
   endfunction
+
+  // Table words as laid out in the register map
+  function automatic logic [31:0] spread_word(input rft_spread_def_t definition,
+                                              input int unsigned word);
+    logic [31:0] value;
+    value = '0;
+    case (word)
+      0: begin
+        value[0] = definition.enable;
+        value[1] = definition.listed_enable;
+      end
+      1: begin
+        value[7:0]   = definition.leg[0];
+        value[15:8]  = definition.leg[1];
+        value[23:16] = definition.leg[2];
+        value[31:24] = definition.listed;
+      end
+      2: begin
+        value[2:0]  = definition.ratio[0];
+        value[6:4]  = definition.ratio[1];
+        value[10:8] = definition.ratio[2];
+      end
+      default: ;
+    endcase
+    return value;
+  endfunction
+
+  function automatic rft_spread_def_t spread_written(
+      input rft_spread_def_t definition, input int unsigned word, input logic [31:0] data,
+      input logic [3:0] strobe);
+    logic [31:0] value;
+    value = spread_word(definition, word);
+    for (int b = 0; b < 4; b++) if (strobe[b]) value[8*b+:8] = data[8*b+:8];
+    case (word)
+      0: begin
+        definition.enable = value[0];
+        definition.listed_enable = value[1];
+      end
+      1: begin
+        definition.leg[0] = value[7:0];
+        definition.leg[1] = value[15:8];
+        definition.leg[2] = value[23:16];
+        definition.listed = value[31:24];
+      end
+      2: begin
+        definition.ratio[0] = value[2:0];
+        definition.ratio[1] = value[6:4];
+        definition.ratio[2] = value[10:8];
+      end
+      default: ;
+    endcase
+    return definition;
+  endfunction
+
+  // The calendar build takes leg 0 minus leg 1 whatever the ratio registers hold
+  function automatic rft_spread_def_t in_force(input rft_spread_def_t definition);
+    if (!CFG.ratio_build) begin
+      definition.ratio[0] = 3'd1;
+      definition.ratio[1] = 3'b111;
+      definition.ratio[2] = 3'd0;
+    end
+    return definition;
+  endfunction
+
+  // Table model. A write is in force from the cycle after its request, a job takes the
+  // definition in force in its issue cycle, and every spread access gets exactly one
+  // response one to three cycles after its request.
+  rft_spread_def_t [    RFT_SPREADS_MAX-1:0]                    loaded;
+  logic            [RFT_INSTRUMENTS_MAX-1:0][RFT_CHANNEL_W-1:0] loaded_channel;
+  rft_spread_def_t                                              issue_definitions[$];
+  rft_spread_def_t                                              tail_definitions [$];
+  bit                                                           access_open;
+  int unsigned                                                  access_cycle;
+  logic            [                   31:0]                    access_expected;
+  logic            [                   31:0]                    read_data;
+  int unsigned                                                  responses;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      loaded <= '0;
+      loaded_channel <= '0;
+      issue_definitions.delete();
+      access_open = 0;
+    end else begin
+      if (issue_valid) issue_definitions.push_back(in_force(loaded[issue_spread]));
+      if (table_rsp_valid) begin
+        if (!access_open) begin
+          fail($sformatf("cycle %0d: table response without a spread access", cycle));
+        end else if (table_rsp.data != access_expected) begin
+          fail($sformatf(
+               "cycle %0d: table response %h, expected %h", cycle, table_rsp.data, access_expected
+               ));
+        end
+        read_data = table_rsp.data;
+        responses++;
+        access_open = 0;
+      end else if (access_open && cycle - access_cycle >= 3) begin
+        fail($sformatf(
+             "cycle %0d: no table response to the access of cycle %0d", cycle, access_cycle));
+        access_open = 0;
+      end
+      if (table_req_valid && table_req.target == RFT_TABLE_SPREAD) begin
+        access_open = 1;
+        access_cycle = cycle;
+        access_expected = '0;
+        if (table_req.index < SPREADS) begin
+          if (table_req.write) begin
+            loaded[table_req.index] <= spread_written(loaded[table_req.index], table_req.word,
+                                                      table_req.data, table_req.strobe);
+          end else begin
+            access_expected = spread_word(loaded[table_req.index], table_req.word);
+          end
+        end
+      end
+      if (table_req_valid && table_req.target == RFT_TABLE_INSTRUMENT && table_req.write
+          && table_req.strobe[0]) begin
+        loaded_channel[table_req.index] <= table_req.data[RFT_CHANNEL_W-1:0];
+      end
+    end
+  end
 
   // Expected results by enumeration
   typedef struct {
@@ -249,6 +386,7 @@ module tb_syst;
     logic                                          listed_read;
     rft_tags_t                                     tags;
     logic                                          kill;
+    rft_spread_def_t                               definition;
     logic [RFT_KINDS-1:0]                          ladder_valid;
     rft_ladder_t [RFT_KINDS-1:0]                   ladders;
     logic [1:0][RFT_LEGS_MAX-1:0][RFT_PRICE_W-1:0] leg_price;
@@ -491,8 +629,12 @@ module tb_syst;
           expected_t job;
           rft_spread_def_t definition;
           job = head_queue.pop_front();
-          definition = regs.spreads[head.spread];
+          definition = '0;
+          if (issue_definitions.size() == 0)
+            fail($sformatf("cycle %0d: head without an issue", cycle));
+          else definition = issue_definitions.pop_front();
           job = expect_job(job, definition);
+          job.definition = definition;
           tail_queue.push_back(job);
           issued_spreads.push_back(int'(head.spread));
           issue_log[head.spread].push_back(cycle - READ_TO_HEAD - RFT_JOB_READ_DELAY);
@@ -556,6 +698,13 @@ module tb_syst;
             fail($sformatf("cycle %0d: tail due at %0d", cycle, job.tail_due));
           end
           if (tail.tags != job.tags) fail($sformatf("cycle %0d: tail tags", cycle));
+          if (tail.definition != job.definition) begin
+            fail(
+                $sformatf(
+                "cycle %0d: tail definition %h, expected %h", cycle, tail.definition, job.definition
+                ));
+          end
+          tail_definitions.push_back(tail.definition);
           if (tail.kill != job.kill) fail($sformatf("cycle %0d: tail kill", cycle));
           if (tail.ladder_valid != job.ladder_valid) begin
             fail($sformatf(
@@ -652,6 +801,74 @@ module tb_syst;
     idle(READ_TO_TAIL + RFT_JOB_READ_DELAY + 4);
   endtask
 
+  // One table access at a time, waiting for the response of a spread access
+  task automatic table_access(input bit write, input rft_table_e target, input int unsigned index,
+                              input int unsigned word, input logic [31:0] data,
+                              input logic [3:0] strobe);
+    int unsigned seen;
+    seen = responses;
+    table_req_valid = 1'b1;
+    table_req = '0;
+    table_req.write = write;
+    table_req.target = target;
+    table_req.index = RFT_TABLE_INDEX_W'(index);
+    table_req.word = RFT_TABLE_WORD_W'(word);
+    table_req.data = data;
+    table_req.strobe = strobe;
+    @(negedge clk);
+    table_req_valid = 1'b0;
+    for (int n = 0; n < 3 && responses == seen; n++) @(negedge clk);
+  endtask
+
+  task automatic table_read(input int unsigned index, input int unsigned word,
+                            output logic [31:0] data);
+    table_access(1'b0, RFT_TABLE_SPREAD, index, word, '0, '0);
+    data = read_data;
+  endtask
+
+  // Definition words that differ from the unit's, legs and ratios before the enables
+  task automatic write_spread(input int unsigned s);
+    for (int n = 0; n < 3; n++) begin
+      int unsigned word;
+      word = (n + 1) % 3;
+      if (spread_word(tables.spreads[s], word) != spread_word(loaded[s], word)) begin
+        table_access(1'b1, RFT_TABLE_SPREAD, s, word, spread_word(tables.spreads[s], word), 4'hF);
+      end
+    end
+  endtask
+
+  function automatic void clear_counts();
+    issued_spreads.delete();
+    tail_definitions.delete();
+    foreach (issue_log[s]) issue_log[s].delete();
+    foreach (touch_log[s]) touch_log[s].delete();
+    foreach (request_log[s]) request_log[s].delete();
+    foreach (pending[c, s]) pending[c][s] = 0;
+    read_cycles.delete();
+    head_cycles.delete();
+    head_validity.delete();
+    jobs_seen = 0;
+    heads_seen = 0;
+    tails_seen = 0;
+    job_count = 0;
+    coalesced_count = 0;
+  endfunction
+
+  // Tables into the unit. Each write readies its spread if enabled, and those jobs are checked
+  // like any other before the counts start again.
+  task automatic load_tables();
+    for (int i = 0; i < RFT_INSTRUMENTS_MAX; i++) begin
+      if (tables.inst_channel[i] != loaded_channel[i]) begin
+        table_access(1'b1, RFT_TABLE_INSTRUMENT, i, 0, 32'(tables.inst_channel[i]), 4'b0001);
+      end
+    end
+    for (int s = 0; s < SPREADS; s++) write_spread(s);
+    idle(SPREADS + 4);
+    drain();
+    if (head_queue.size() != 0 || tail_queue.size() != 0) fail("jobs of the table load left");
+    clear_counts();
+  endtask
+
   // Books
   function automatic rft_row_t random_side(input bit ask, input int unsigned depth, input int base,
                                            input bit huge);
@@ -687,8 +904,8 @@ module tb_syst;
   endfunction
 
   task automatic clear_tables();
-    regs  = '0;
-    stale = '0;
+    tables = '0;
+    stale  = '0;
     for (int i = 0; i < RFT_INSTRUMENTS_MAX; i++) begin
       book_bad[i] = 0;
       random_book(i, i >= 128);
@@ -698,13 +915,13 @@ module tb_syst;
   // Spread s uses legs 2s and 2s + 1 and listed spread 128 + s
   task automatic simple_spreads(input int unsigned count, input bit listed);
     for (int s = 0; s < count; s++) begin
-      regs.spreads[s].enable = 1'b1;
-      regs.spreads[s].listed_enable = listed;
-      regs.spreads[s].leg[0] = RFT_INST_W'(2 * s);
-      regs.spreads[s].leg[1] = RFT_INST_W'(2 * s + 1);
-      regs.spreads[s].listed = RFT_INST_W'(128 + s);
-      regs.spreads[s].ratio[0] = 3'd1;
-      regs.spreads[s].ratio[1] = 3'd7;
+      tables.spreads[s].enable = 1'b1;
+      tables.spreads[s].listed_enable = listed;
+      tables.spreads[s].leg[0] = RFT_INST_W'(2 * s);
+      tables.spreads[s].leg[1] = RFT_INST_W'(2 * s + 1);
+      tables.spreads[s].listed = RFT_INST_W'(128 + s);
+      tables.spreads[s].ratio[0] = 3'd1;
+      tables.spreads[s].ratio[1] = 3'd7;
     end
   endtask
 
@@ -713,6 +930,8 @@ module tb_syst;
     cls_valid = 1'b0;
     touch_valid = 1'b0;
     stale_event_valid = 1'b0;
+    table_req_valid = 1'b0;
+    table_req = '0;
     rollback_active = 1'b0;
     a_end_valid = 1'b0;
     b_end_valid = 1'b0;
@@ -735,20 +954,9 @@ module tb_syst;
     first_error = "";
     head_queue.delete();
     tail_queue.delete();
-    issued_spreads.delete();
-    foreach (issue_log[s]) issue_log[s].delete();
-    foreach (touch_log[s]) touch_log[s].delete();
-    foreach (request_log[s]) request_log[s].delete();
-    foreach (pending[c, s]) pending[c][s] = 0;
-    read_cycles.delete();
-    head_cycles.delete();
-    head_validity.delete();
-    jobs_seen  = 0;
-    heads_seen = 0;
-    tails_seen = 0;
+    clear_counts();
     reset_dut();
-    job_count = 0;
-    coalesced_count = 0;
+    clear_counts();
   endtask
 
   task automatic end_test(input string name);
@@ -776,6 +984,7 @@ module tb_syst;
     begin_test("head_latency");
     clear_tables();
     simple_spreads(1, 1'b1);
+    load_tables();
     idle(2);
     sent = cycle;
     send(0, 0, 1'b1);
@@ -793,6 +1002,7 @@ module tb_syst;
     begin_test("spec_example");
     clear_tables();
     simple_spreads(1, 1'b0);
+    load_tables();
     book_bid[0] = '0;
     book_bid[0][0] = '{price: 100, quantity: 5};
     book_bid[0][1] = '{price: 99, quantity: 10};
@@ -818,13 +1028,14 @@ module tb_syst;
   task automatic test_ratio_example();
     begin_test("butterfly_example");
     clear_tables();
-    regs.spreads[0].enable = 1'b1;
-    regs.spreads[0].leg[0] = 8'd0;
-    regs.spreads[0].leg[1] = 8'd1;
-    regs.spreads[0].leg[2] = 8'd2;
-    regs.spreads[0].ratio[0] = 3'd1;
-    regs.spreads[0].ratio[1] = 3'b110;
-    regs.spreads[0].ratio[2] = 3'd1;
+    tables.spreads[0].enable   = 1'b1;
+    tables.spreads[0].leg[0]   = 8'd0;
+    tables.spreads[0].leg[1]   = 8'd1;
+    tables.spreads[0].leg[2]   = 8'd2;
+    tables.spreads[0].ratio[0] = 3'd1;
+    tables.spreads[0].ratio[1] = 3'b110;
+    tables.spreads[0].ratio[2] = 3'd1;
+    load_tables();
     book_bid[0] = '0;
     book_bid[0][0] = '{price: 100, quantity: 6};
     book_ask[1] = '0;
@@ -855,22 +1066,23 @@ module tb_syst;
     unused_seed = $urandom(seed);
     clear_tables();
     for (int s = 0; s < SPREADS; s++) begin
-      regs.spreads[s].enable = 1'b1;
-      regs.spreads[s].listed_enable = ($urandom % 4) != 0;
-      regs.spreads[s].leg[0] = RFT_INST_W'($urandom % 128);
-      regs.spreads[s].leg[1] = RFT_INST_W'($urandom % 128);
-      regs.spreads[s].listed = RFT_INST_W'(128 + $urandom % 128);
-      regs.spreads[s].ratio[0] = 3'd1;
-      regs.spreads[s].ratio[1] = 3'd7;
+      tables.spreads[s].enable = 1'b1;
+      tables.spreads[s].listed_enable = ($urandom % 4) != 0;
+      tables.spreads[s].leg[0] = RFT_INST_W'($urandom % 128);
+      tables.spreads[s].leg[1] = RFT_INST_W'($urandom % 128);
+      tables.spreads[s].listed = RFT_INST_W'(128 + $urandom % 128);
+      tables.spreads[s].ratio[0] = 3'd1;
+      tables.spreads[s].ratio[1] = 3'd7;
       if (CFG.ratio_build) begin
         // The register field also holds -4, which divides by 4
-        regs.spreads[s].leg[2] = RFT_INST_W'($urandom % 128);
+        tables.spreads[s].leg[2] = RFT_INST_W'($urandom % 128);
         for (int k = 0; k < RFT_LEGS_MAX; k++) begin
-          regs.spreads[s].ratio[k] = RFT_RATIO_W'(int'($urandom % 8) - 4);
+          tables.spreads[s].ratio[k] = RFT_RATIO_W'(int'($urandom % 8) - 4);
         end
-        if (regs.spreads[s].ratio[0] == '0) regs.spreads[s].ratio[0] = 3'd1;
+        if (tables.spreads[s].ratio[0] == '0) tables.spreads[s].ratio[0] = 3'd1;
       end
     end
+    load_tables();
     deep_levels  = 0;
     equal_merges = 0;
     valid_tails  = 0;
@@ -896,6 +1108,7 @@ module tb_syst;
     begin_test("empty_full_one_level_sides");
     clear_tables();
     simple_spreads(8, 1'b1);
+    load_tables();
     // Spread 0: empty leg 0 bid; spread 1: full books; spread 2: one level each
     book_bid[0] = '0;
     for (int i = 2; i <= 3; i++) begin
@@ -931,6 +1144,7 @@ module tb_syst;
     begin_test("merge_equal_prices");
     clear_tables();
     simple_spreads(1, 1'b1);
+    load_tables();
     // Implied-in bid (100 - 90 = 10, 9, 8) against listed bids 11, 10, 8, 7
     book_bid[0] = '0;
     book_ask[1] = '0;
@@ -966,6 +1180,7 @@ module tb_syst;
     begin_test("saturation");
     clear_tables();
     simple_spreads(4, 1'b1);
+    load_tables();
     for (int i = 0; i < 8; i++) begin
       book_bid[i] = random_side(1'b0, LEVELS, 1000, 1'b1);
       book_ask[i] = random_side(1'b1, LEVELS, 1000, 1'b1);
@@ -996,6 +1211,7 @@ module tb_syst;
     begin_test("stale_while_running");
     clear_tables();
     simple_spreads(2, 1'b1);
+    load_tables();
     stale[2] = 1'b1;
     send(0, 0, 1'b1);
     idle(2);
@@ -1017,12 +1233,13 @@ module tb_syst;
     begin_test("stale_legs");
     clear_tables();
     simple_spreads(6, 1'b1);
-    regs.spreads[5].listed_enable = 1'b0;
-    stale[0] = 1'b1;  // spread 0 leg 0
-    stale[3] = 1'b1;  // spread 1 leg 1
+    tables.spreads[5].listed_enable = 1'b0;
+    load_tables();
+    stale[0]   = 1'b1;  // spread 0 leg 0
+    stale[3]   = 1'b1;  // spread 1 leg 1
     stale[130] = 1'b1;  // spread 2 listed
-    stale[6] = 1'b1;  // spread 3 both legs
-    stale[7] = 1'b1;
+    stale[6]   = 1'b1;  // spread 3 both legs
+    stale[7]   = 1'b1;
     for (int s = 0; s < 6; s++) send(2 * s, 0, 1'b1);
     end_test("stale_legs");
   endtask
@@ -1031,7 +1248,7 @@ module tb_syst;
     begin_test("kill");
     clear_tables();
     simple_spreads(5, 1'b1);
-    regs.spreads[3].listed_enable = 1'b0;
+    tables.spreads[3].listed_enable = 1'b0;
     book_bad[1] = 1;  // spread 0 leg 1: killed
     book_bad[130] = 1;  // spread 2 listed: killed
     book_bad[6] = 1;  // spread 3 leg 0: killed
@@ -1039,9 +1256,10 @@ module tb_syst;
     stale[8] = 1'b1;
     book_bad[131] = 1;  // spread 3 listed but not enabled: ignored
     if (CFG.ratio_build) begin
-      regs.spreads[4].leg[2] = 8'd20;  // spread 4 leg 2 with ratio 0: ignored
+      tables.spreads[4].leg[2] = 8'd20;  // spread 4 leg 2 with ratio 0: ignored
       book_bad[20] = 1;
     end
+    load_tables();
     for (int s = 0; s < 5; s++) send(2 * s, 0, 1'b1);
     end_test("kill");
   endtask
@@ -1050,14 +1268,15 @@ module tb_syst;
     begin_test("back_to_back");
     clear_tables();
     for (int s = 0; s < SPREADS; s++) begin
-      regs.spreads[s].enable = 1'b1;
-      regs.spreads[s].listed_enable = 1'b1;
-      regs.spreads[s].leg[0] = 8'd7;
-      regs.spreads[s].leg[1] = RFT_INST_W'(8 + s);
-      regs.spreads[s].listed = RFT_INST_W'(128 + s);
-      regs.spreads[s].ratio[0] = 3'd1;
-      regs.spreads[s].ratio[1] = 3'd7;
+      tables.spreads[s].enable = 1'b1;
+      tables.spreads[s].listed_enable = 1'b1;
+      tables.spreads[s].leg[0] = 8'd7;
+      tables.spreads[s].leg[1] = RFT_INST_W'(8 + s);
+      tables.spreads[s].listed = RFT_INST_W'(128 + s);
+      tables.spreads[s].ratio[0] = 3'd1;
+      tables.spreads[s].ratio[1] = 3'd7;
     end
+    load_tables();
     send(7, 2, 1'b1);
     idle(SPREADS);
     drain();
@@ -1075,6 +1294,7 @@ module tb_syst;
     begin_test("event_masks");
     clear_tables();
     simple_spreads(8, 1'b1);
+    load_tables();
     // Messages inside an event issue nothing until its end
     send(0, 1, 1'b0);
     send(2, 1, 1'b0);
@@ -1093,24 +1313,28 @@ module tb_syst;
     cls = make_cls(12, 0, 1'b1, RFT_CLS_SHADOW);
     @(negedge clk);
     cls_valid = 1'b0;
-    regs.spreads[7].enable = 1'b0;
+    tables.spreads[7].enable = 1'b0;
+    write_spread(7);
     send(14, 0, 1'b1);
     idle(12);
     expect_count("jobs after a shadow and a disabled spread", jobs_seen, 5);
-    // The listed spread marks only when enabled
-    regs.spreads[6].listed_enable = 1'b0;
+    // The listed spread marks only when enabled, and its redefinition readies spread 6
+    tables.spreads[6].listed_enable = 1'b0;
+    write_spread(6);
+    idle(12);
+    expect_count("jobs after spread 6 is redefined", jobs_seen, 6);
     send(134, 3, 1'b1);
     send(133, 3, 1'b1);
     idle(12);
-    expect_count("jobs after listed spread events", jobs_seen, 6);
+    expect_count("jobs after listed spread events", jobs_seen, 7);
     // A stale change leaves a spread marked by an open event to that event's end
     send(12, 2, 1'b0);
     send_stale_event(13, 1'b1);
     idle(12);
-    expect_count("jobs after a stale change inside an event", jobs_seen, 6);
+    expect_count("jobs after a stale change inside an event", jobs_seen, 7);
     send(200, 2, 1'b1);
     idle(12);
-    expect_count("jobs after that event ends", jobs_seen, 7);
+    expect_count("jobs after that event ends", jobs_seen, 8);
     end_test("event_masks");
   endtask
 
@@ -1118,6 +1342,7 @@ module tb_syst;
     begin_test("coalescing");
     clear_tables();
     simple_spreads(4, 1'b1);
+    load_tables();
     // Ready while a rollback holds the scheduler, then ready again: coalesced
     rollback_active = 1'b1;
     send(0, 0, 1'b1);
@@ -1164,6 +1389,7 @@ module tb_syst;
     begin_test("tags_and_rollback");
     clear_tables();
     simple_spreads(3, 1'b1);
+    load_tables();
     spec_tags = '{tag_a: 8'd5, tag_b: 8'd9};
     send(0, 0, 1'b1);
     spec_tags = '{tag_a: 8'd6, tag_b: 8'd9};
@@ -1184,7 +1410,7 @@ module tb_syst;
   function automatic bit spread_uses(input int unsigned s, input int unsigned instrument);
     rft_spread_def_t definition;
     bit              uses;
-    definition = regs.spreads[s];
+    definition = tables.spreads[s];
     uses = definition.listed_enable && (definition.listed == RFT_INST_W'(instrument));
     for (int k = 0; k < int'(CFG.legs); k++) begin
       if (definition.leg[k] == RFT_INST_W'(instrument) && leg_ratio(definition, k) != 0) uses = 1;
@@ -1220,15 +1446,16 @@ module tb_syst;
     unused_seed = $urandom(seed);
     clear_tables();
     for (int s = 0; s < SPREADS; s++) begin
-      regs.spreads[s].enable = ($urandom % 10) != 0;
-      regs.spreads[s].listed_enable = $urandom % 2;
+      tables.spreads[s].enable = ($urandom % 10) != 0;
+      tables.spreads[s].listed_enable = $urandom % 2;
       for (int k = 0; k < RFT_LEGS_MAX; k++) begin
-        regs.spreads[s].leg[k]   = RFT_INST_W'($urandom % 24);
-        regs.spreads[s].ratio[k] = RFT_RATIO_W'(int'($urandom % 7) - 3);
+        tables.spreads[s].leg[k]   = RFT_INST_W'($urandom % 24);
+        tables.spreads[s].ratio[k] = RFT_RATIO_W'(int'($urandom % 7) - 3);
       end
-      if (regs.spreads[s].ratio[0] == '0) regs.spreads[s].ratio[0] = 3'd2;
-      regs.spreads[s].listed = RFT_INST_W'(128 + $urandom % 8);
+      if (tables.spreads[s].ratio[0] == '0) tables.spreads[s].ratio[0] = 3'd2;
+      tables.spreads[s].listed = RFT_INST_W'(128 + $urandom % 8);
     end
+    load_tables();
     for (int n = 0; n < cycles; n++) begin
       // Every instrument is on channel 0, and a rollback may end with that channel inside an
       // event, which sends its queued spreads back to the channel's mask
@@ -1322,6 +1549,7 @@ module tb_syst;
     begin_test("retract_requeue");
     clear_tables();
     simple_spreads(4, 1'b1);
+    load_tables();
     spec_tags = '{tag_a: 8'd5, tag_b: 8'd3};
     send(0, 0, 1'b1);
     idle(3);
@@ -1364,8 +1592,9 @@ module tb_syst;
     begin_test("rollback_inside_event");
     clear_tables();
     simple_spreads(4, 1'b1);
-    for (int i = 4; i < 6; i++) regs.inst_channel[i] = 2'd1;
-    regs.inst_channel[130] = 2'd1;
+    for (int i = 4; i < 6; i++) tables.inst_channel[i] = 2'd1;
+    tables.inst_channel[130] = 2'd1;
+    load_tables();
     idle(SPREADS + 4);
     cls_valid = 1'b1;
     cls = make_cls(0, 0, 1'b0, RFT_CLS_APPLY);
@@ -1402,6 +1631,7 @@ module tb_syst;
     begin_test("rollback_first_event");
     clear_tables();
     simple_spreads(4, 1'b1);
+    load_tables();
     idle(SPREADS + 4);
     cls_valid = 1'b1;
     cls = make_cls(0, 0, 1'b1, RFT_CLS_APPLY);
@@ -1438,6 +1668,7 @@ module tb_syst;
     begin_test("requeue_mix");
     clear_tables();
     simple_spreads(4, 1'b1);
+    load_tables();
     idle(SPREADS + 4);
     spec_tags = '{tag_a: 8'd5, tag_b: 8'd0};
     send(0, 0, 1'b1);
@@ -1471,12 +1702,15 @@ module tb_syst;
     end_test("requeue_mix");
   endtask
 
-  // Reset in the middle of a burst drops every job, and a report in the first cycle counts
+  // Reset in the middle of a burst drops every job and clears the spread table, so a report in
+  // the first cycle finds no spread. Once the table is written again a report counts as usual.
   task automatic test_reset_mid_traffic();
     int unsigned sent;
+    logic [31:0] data;
     begin_test("reset_mid_traffic");
     clear_tables();
     simple_spreads(16, 1'b1);
+    load_tables();
     for (int s = 1; s < 16; s++) send(2 * s, 1, 1'b0);
     send(0, 1, 1'b1);
     idle(6);
@@ -1488,7 +1722,13 @@ module tb_syst;
     job_count = 0;
     idle(2);
     rst_n = 1'b1;
-    sent  = cycle;
+    send(1, 2, 1'b1);
+    drain();
+    expect_count("jobs after reset with the table cleared", jobs_seen, 0);
+    table_read(0, 0, data);
+    expect_count("spread 0 control word after reset", data, 0);
+    load_tables();
+    sent = cycle;
     send(1, 2, 1'b1);
     drain();
     expect_count("jobs after reset", jobs_seen, 1);
@@ -1497,6 +1737,139 @@ module tb_syst;
                    1 + RFT_JOB_READ_DELAY + READ_TO_HEAD);
     end
     end_test("reset_mid_traffic");
+  endtask
+
+  // Table writes and reads with random strobes, at indices and words in and beyond the table.
+  // The spreads stay disabled, so no write starts a job.
+  task automatic test_table_read_back();
+    logic [31:0] data;
+    begin_test("table_read_back");
+    clear_tables();
+    load_tables();
+    table_access(1'b1, RFT_TABLE_SPREAD, 5, 1, 32'h8403_0201, 4'hF);
+    table_read(5, 1, data);
+    expect_count("legs word", data, 32'h8403_0201);
+    table_access(1'b1, RFT_TABLE_SPREAD, 5, 2, 32'hFFFF_FFFF, 4'b0011);
+    table_read(5, 2, data);
+    expect_count("ratios word after a two-byte write", data, 32'h0000_0777);
+    table_access(1'b1, RFT_TABLE_SPREAD, 5, 0, 32'hFFFF_FFFE, 4'hF);
+    table_read(5, 0, data);
+    expect_count("control word", data, 32'h0000_0002);
+    table_access(1'b1, RFT_TABLE_SPREAD, SPREADS, 1, 32'hFFFF_FFFF, 4'hF);
+    table_read(SPREADS, 1, data);
+    expect_count("legs word beyond the table", data, 0);
+    table_read(5, 3, data);
+    expect_count("unmapped word", data, 0);
+    for (int n = 0; n < 300; n++) begin
+      logic [31:0] value;
+      value = $urandom;
+      value[0] = 1'b0;
+      table_access(1'b1, RFT_TABLE_SPREAD, $urandom % (SPREADS + 8), $urandom % 4, value,
+                   4'($urandom));
+      table_read($urandom % (SPREADS + 8), $urandom % 4, data);
+    end
+    // Accesses to the other tables get no response from this unit
+    table_access(1'b1, RFT_TABLE_THRESHOLD, 3, 1, 32'hFFFF_FFFF, 4'hF);
+    table_access(1'b0, RFT_TABLE_INSTRUMENT, 3, 0, '0, '0);
+    for (int s = 0; s < SPREADS; s++) begin
+      for (int w = 0; w < 3; w++) table_read(s, w, data);
+    end
+    expect_count("jobs", jobs_seen, 0);
+    end_test("table_read_back");
+  endtask
+
+  // A write to any definition word readies an enabled spread without traffic
+  task automatic test_redefinition();
+    begin_test("redefinition_readies");
+    clear_tables();
+    simple_spreads(4, 1'b1);
+    tables.spreads[3].enable = 1'b0;
+    load_tables();
+    tables.spreads[1].leg[0] = 8'd40;
+    write_spread(1);
+    idle(12);
+    expect_count("jobs after a new leg", jobs_seen, 1);
+    tables.spreads[2].listed = 8'd150;
+    write_spread(2);
+    idle(12);
+    expect_count("jobs after a new listed spread", jobs_seen, 2);
+    tables.spreads[0].ratio[2] = 3'd1;
+    write_spread(0);
+    idle(12);
+    expect_count("jobs after new ratios", jobs_seen, 3);
+    if (issued_spreads.size() == 3) begin
+      expect_count("first spread issued", issued_spreads[0], 1);
+      expect_count("second spread issued", issued_spreads[1], 2);
+      expect_count("third spread issued", issued_spreads[2], 0);
+    end
+    // A write that leaves the spread disabled readies nothing, and enabling it does
+    tables.spreads[3].leg[1] = 8'd41;
+    write_spread(3);
+    idle(12);
+    expect_count("jobs after a write to a disabled spread", jobs_seen, 3);
+    tables.spreads[3].enable = 1'b1;
+    write_spread(3);
+    idle(12);
+    expect_count("jobs after enabling spread 3", jobs_seen, 4);
+    // Writing a register with its own value counts as a write
+    table_access(1'b1, RFT_TABLE_SPREAD, 1, 1, spread_word(loaded[1], 1), 4'hF);
+    idle(12);
+    expect_count("jobs after rewriting the same legs", jobs_seen, 5);
+    // An open event that marks the spread holds it to the event's end
+    send(4, 0, 1'b0);
+    tables.spreads[2].listed_enable = 1'b0;
+    write_spread(2);
+    idle(12);
+    expect_count("jobs while an event marks spread 2", jobs_seen, 5);
+    send(200, 0, 1'b1);
+    idle(12);
+    expect_count("jobs after that event ends", jobs_seen, 6);
+    // Beyond the table nothing is readied
+    table_access(1'b1, RFT_TABLE_SPREAD, SPREADS, 0, 32'h1, 4'hF);
+    idle(12);
+    expect_count("jobs after a write beyond the table", jobs_seen, 6);
+    end_test("redefinition_readies");
+  endtask
+
+  // A write in a job's issue cycle lands after the job has taken its definition, so the job
+  // keeps the old legs on its tail and the write's own job carries the new ones
+  task automatic test_tail_definition();
+    rft_spread_def_t old_definition;
+    rft_spread_def_t new_definition;
+    begin_test("tail_definition");
+    clear_tables();
+    simple_spreads(2, 1'b1);
+    tables.spreads[0].ratio[2] = 3'd2;
+    load_tables();
+    old_definition = tables.spreads[0];
+    new_definition = old_definition;
+    new_definition.leg[0] = 8'd21;
+    new_definition.leg[1] = 8'd20;
+    new_definition.listed = 8'd140;
+    tables.spreads[0] = new_definition;
+    send(0, 0, 1'b1);
+    if (!issue_valid) fail("no issue in the cycle after the event end");
+    table_req_valid = 1'b1;
+    table_req = '0;
+    table_req.write = 1'b1;
+    table_req.target = RFT_TABLE_SPREAD;
+    table_req.index = '0;
+    table_req.word = 3'd1;
+    table_req.data = spread_word(new_definition, 1);
+    table_req.strobe = 4'hF;
+    @(negedge clk);
+    table_req_valid = 1'b0;
+    drain();
+    expect_count("jobs", jobs_seen, 2);
+    if (tail_definitions.size() == 2) begin
+      if (tail_definitions[0] != in_force(old_definition)) fail("first job took the new legs");
+      if (tail_definitions[1] != in_force(new_definition)) fail("second job kept the old legs");
+      if (CFG.ratio_build && tail_definitions[1].ratio[2] != 3'd2) fail("ratio of leg 2 lost");
+      if (!CFG.ratio_build && tail_definitions[1].ratio != {3'd0, 3'b111, 3'd1}) begin
+        fail("calendar ratios not in force");
+      end
+    end
+    end_test("tail_definition");
   endtask
 
   initial begin
@@ -1522,6 +1895,9 @@ module tb_syst;
     test_rollback_inside_event();
     test_rollback_first_event();
     test_requeue_mix();
+    test_table_read_back();
+    test_redefinition();
+    test_tail_definition();
     if (CFG.ratio_build) test_ratio_example();
     test_random_books(1, 40);
     test_random_books(2, 40);
