@@ -44,8 +44,8 @@ ports is specified in the interface specification. Types are those of
      - event masks, ready bitmap, scheduler and coalescing, mirror reads, the
        ten two-stage cells, the merge and the implied-out walks
    * - ``rft_dec``
-     - thresholds, decisions, retracts and squash, the result RAM and the
-       ladder read port, notifications, the output arbiter
+     - the threshold table, decisions, retracts and squash, the result RAM
+       and the ladder read port, notifications, the output arbiter
    * - ``rft_csr``
      - AXI4-Lite register file, ``regs``, counters and status
 
@@ -356,21 +356,67 @@ Decision unit
 
 ``rft_dec`` compares the head of every job with the spread's buy and sell
 thresholds in the cycle the head arrives (cycle 12) and registers the
-candidates. The thresholds are already in a register by then. ``rft_syst``
-hands the issued spread (``issue_valid``, ``issue_spread``) to ``rft_dec``,
-which delays it to two cycles before the head, decodes it to a one-hot select
-and loads both thresholds of that spread in the cycle before the head. We do
-this because a 64-way select indexed by ``head.spread`` in front of the
-compares was the slowest path of the unit. The assertion
-``threshold_aligned`` checks that the head is exactly
-``RFT_JOB_READ_DELAY + RFT_MIRROR_LAT`` + 2 cycles (4 in the ratio build)
-after its issue. In the next cycle the candidates are numbered, buy first, and
-checked against the bad tags. When the decision queue is empty and
-nothing of higher priority waits, the first live candidate goes straight into
-the output register, so the beat is on ``m_axis_dec`` in cycle 14. Every
+candidates, unless ``ctrl.decisions_enable`` is low. The thresholds are
+already in a register by then. ``rft_syst`` hands the issued spread
+(``issue_valid``, ``issue_spread``) to ``rft_dec``, which delays it to two
+cycles before the head, decodes it to a one-hot select and loads both
+thresholds of that spread in the cycle before the head. We do this because a
+64-way select indexed by ``head.spread`` in front of the compares was the
+slowest path of the unit. The assertion ``threshold_aligned`` checks that the
+head is exactly ``RFT_JOB_READ_DELAY + RFT_MIRROR_LAT`` + 2 cycles (4 in the
+ratio build) after its issue. In the next cycle the candidates are numbered,
+buy first, and checked against the bad tags. When the decision queue is empty
+and nothing of higher priority waits, the first live candidate goes straight
+into the output register, so the beat is on ``m_axis_dec`` in cycle 14. Every
 other live candidate goes into the 16-entry decision queue. Admission counts
 the live decisions in the queue and one waiting in the output register, and
 drops what does not fit.
+
+Threshold table
+~~~~~~~~~~~~~~~
+
+The threshold table lives in ``rft_dec``. It holds ``CFG.spreads`` x 2 entries
+of ``rft_threshold_t`` in flops, reset to zero, and the index on the table
+access port is {spread, direction}. We keep it in flops rather than a RAM
+because the fetch for the jobs and a table read can both come in every cycle,
+and with a one-read RAM one of them would have to wait. At full size the table
+is 9,600 bits, as much as the copy that the register block used to hold.
+
+A table write does not go into the flops at once. It runs down a delay line
+of ``WRITE_DELAY`` stages, the distance from a job's issue to its threshold
+fetch (six cycles in the calendar build, eight in the ratio build), and is
+applied at the end of the last stage. A job therefore compares with exactly
+the writes requested before its issue cycle, which is the rule for the
+thresholds in force. A table read merges the writes still in the delay line
+into the word it reads, oldest first and byte by byte, so software always
+reads back what it wrote. Every request addressed to the threshold table,
+read or write, is answered two cycles later, whatever the jobs do, because
+the read has its own select and never shares the fetch path.
+
+.. list-table:: Threshold table access
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - t
+     - ``table_req_valid`` with target THRESHOLD, a write enters the delay
+       line
+   * - t + 1
+     - the entry is selected by a one-hot of its spread, the word is read
+       with ``rft_threshold_read`` and the delayed writes to the same entry
+       and word are merged
+   * - t + 2
+     - ``table_rsp_valid``, with zero data for a write
+   * - t + ``WRITE_DELAY``
+     - the write is applied to the table at the end of this cycle
+
+For example, software writes the buy limit of spread 3 in cycle t. A job of
+spread 3 issued in cycle t still uses the old limit and one issued in cycle
+t + 1 uses the new one, although both fetch their thresholds after the write
+was requested. A read of the limit requested in cycle t + 3 returns the new
+value from the delay line. An index at or beyond ``2 * CFG.spreads`` is
+ignored by a write and reads zero. The assertions ``table_answered`` and
+``table_answer_asked`` check the two-cycle answer.
 
 Each line keeps one bad flag per frame tag (255 flags, tag 0 has none). A bad
 end on the line sets the flag of its tag, and the next frame start that takes
@@ -476,12 +522,15 @@ frame whose tag the unit holds.
 Result rows and ladder reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every ladder of a job is written to the result RAMs at the tail, and the
-row's version, ladder validity, tags and written flag are flops beside the
-RAMs. The row enables come from a one-hot select that is decoded a cycle
-before the tail from the issued spread, which ``rft_dec`` carries along for
-the fixed issue-to-tail delay, so they do not wait for ``tail.spread``. The
-assertion ``tail_select_matches`` checks the select against every tail.
+Every ladder of a job is written to the result RAMs at the tail, and the row's
+version, ladder validity, tags, written flag and the spread definition that
+the job used (``tail.definition``) are flops beside the RAMs. A ladder RAM
+entry is ``CFG.levels`` levels wide, and the levels from ``CFG.levels`` up
+read as zero in the ten-level ladder of the response. The row enables come
+from a one-hot select that is decoded a cycle before the tail from the issued
+spread, which ``rft_dec`` carries along for the fixed issue-to-tail delay, so
+they do not wait for ``tail.spread``. The assertion ``tail_select_matches``
+checks the select against every tail.
 
 A read request waits in a two-entry buffer whose head is always the same
 register, and the request carries a one-hot select of its spread that is
@@ -494,7 +543,7 @@ therefore come straight from flops and no net drives all 64 rows.
    * - cycle
      - step
    * - r
-     - the head request reads the RAMs and its row state and spread
+     - the head request reads the RAMs and its row state and stored
        definition are registered
    * - r + 1
      - the stale map is read for the legs and listed spread of that
@@ -502,8 +551,15 @@ therefore come straight from flops and no net drives all 64 rows.
    * - r + 2
      - the response is on ``ladder_rsp``
 
+The stale check uses the definition stored with the row, not the spread
+table, so a row is checked against the instruments it was built from. If
+spread 5 is redefined from legs 10 and 11 to legs 20 and 21 while leg 10 is
+stale, its old row still reads back invalid until a job with the new legs
+rewrites it. An instrument at or beyond ``CFG.instruments`` has no book and
+counts as stale.
+
 The stale map is sampled when the response register is loaded rather than
-when the RAM is read, which moves the spread-table and stale-map lookups into
+when the RAM is read, which moves the definition and stale-map lookups into
 different cycles. Both lie between the request and the response, which is
 what "at the time of the read" in the interface specification allows. The
 pending notification is held the same way, as an index and a one-hot select

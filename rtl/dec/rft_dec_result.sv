@@ -1,14 +1,25 @@
 // Ladder result rows, the ladder read port and the pending notifications.
 // Every job that reaches the tail writes all ladders of its spread in one cycle, and
-// the version, validity and tags sit in flops beside the RAMs, so a read samples them
-// in the cycle it reads the RAM and always returns one whole row. Reads queue in a
-// two-entry request buffer behind a registered ready and run one per cycle while the
-// response side takes them. Row state is selected with one-hot registers decoded a
-// cycle early, and the stale map is looked up when the response is loaded.
+// the version, validity, tags and the job's spread definition sit in flops beside the
+// RAMs, so a read samples them in the cycle it reads the RAM and always returns one
+// whole row. Reads queue in a two-entry request buffer behind a registered ready and
+// run one per cycle while the response side takes them. Row state is selected with
+// one-hot registers decoded a cycle early, and the stale map is looked up when the
+// response is loaded.
 module rft_dec_result
   import rft_pkg::*;
 #(
     parameter rft_cfg_t CFG = RFT_CFG_CALENDAR,
+    parameter type ladder_t = rft_ladder_level_t[CFG.levels-1:0],
+    parameter type tail_t = struct packed {
+      logic [RFT_SPREAD_W-1:0] spread;
+      rft_tags_t tags;
+      logic kill;
+      rft_spread_def_t definition;
+      logic [RFT_KINDS-1:0] ladder_valid;
+      ladder_t [RFT_KINDS-1:0] ladders;
+      logic [1:0][RFT_LEGS_MAX-1:0][RFT_PRICE_W-1:0] leg_price;
+    },
     parameter type ladder_req_t = rft_ladder_req_t,
     parameter type ladder_rsp_t = rft_ladder_rsp_t
 ) (
@@ -18,16 +29,12 @@ module rft_dec_result
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
 
-    // Only the spread table is read here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input rft_regs_t                           regs,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic      [RFT_INSTRUMENTS_MAX-1:0] stale,
+    input logic [CFG.instruments-1:0] stale,
 
     // Issued job and array tail
-    input logic      [RFT_SPREAD_W-1:0] issue_spread,
-    input logic                         tail_valid,
-    input rft_tail_t                    tail,
+    input logic  [RFT_SPREAD_W-1:0] issue_spread,
+    input logic                     tail_valid,
+    input tail_t                    tail,
 
     // Ladder read port
     input  logic        ladder_req_valid,
@@ -49,7 +56,8 @@ module rft_dec_result
   localparam int unsigned SPREADS = CFG.spreads;
   localparam int unsigned ADDR_W = rft_clog2(SPREADS);
   localparam int unsigned KINDS_BUILT = CFG.ratio_build ? 4 : RFT_KINDS;
-  localparam int unsigned LADDER_W = $bits(rft_ladder_t);
+  localparam int unsigned LADDER_W = $bits(ladder_t);
+  localparam int unsigned INST_INDEX_W = rft_clog2(CFG.instruments);
   localparam int unsigned LEG_PRICES_W = 2 * RFT_LEGS_MAX * RFT_PRICE_W;
   localparam int unsigned REQ_DEPTH = 2;
   localparam int unsigned REQ_COUNT_W = $clog2(REQ_DEPTH + 1);
@@ -73,6 +81,7 @@ module rft_dec_result
   logic            [          SPREADS-1:0][    RFT_KINDS-1:0] ladder_valid;
   rft_tags_t       [          SPREADS-1:0]                    row_tags;
   logic            [          SPREADS-1:0]                    written;
+  rft_spread_def_t [          SPREADS-1:0]                    row_definition;
   logic            [          SPREADS-1:0]                    pending;
   logic            [TAIL_SPREAD_DELAY-1:0][ RFT_SPREAD_W-1:0] tail_spread;
   logic            [          SPREADS-1:0]                    tail_select;
@@ -119,7 +128,8 @@ module rft_dec_result
   logic            [      KINDS_BUILT-1:0][     LADDER_W-1:0] ram_ladder;
   logic            [     LEG_PRICES_W-1:0]                    ram_leg_prices;
   leg_prices_t                                                stage_leg_prices;
-  rft_ladder_t                                                stage_ladder;
+  ladder_t                                                    stage_ladder;
+  rft_ladder_t                                                rsp_ladder;
 
   // Notification pick
   logic            [           ADDR_W-1:0]                    notify_index;
@@ -196,6 +206,13 @@ module rft_dec_result
     end
   end
 
+  // The read port checks staleness against the instruments the row was built from
+  always_ff @(posedge clk) begin
+    for (int unsigned s = 0; s < SPREADS; s++) begin
+      if (row_write && tail_select[s]) row_definition[s] <= tail.definition;
+    end
+  end
+
   // Request buffer
   assign req_push = ladder_req_valid && ladder_req_ready;
   assign rsp_free = !ladder_rsp_valid || ladder_rsp_ready;
@@ -236,7 +253,7 @@ module rft_dec_result
     else ladder_req_ready <= (req_count_next < REQ_COUNT_W'(REQ_DEPTH));
   end
 
-  // Row state and spread definition of the head request. A spread past the table
+  // Row state and stored definition of the head request. A spread past the table
   // has no select bit and reads as an invalid row of zeros.
   assign read_addr = ADDR_W'(req_head.spread);
   assign read_kind = req_head.kind;
@@ -253,7 +270,7 @@ module rft_dec_result
       read_tags = read_tags | ({$bits(rft_tags_t) {read_select[s]}} & row_tags[s]);
       read_written = read_written | (read_select[s] & written[s]);
       read_definition = read_definition |
-          ({$bits(rft_spread_def_t) {read_select[s]}} & regs.spreads[s]);
+          ({$bits(rft_spread_def_t) {read_select[s]}} & row_definition[s]);
     end
   end
 
@@ -275,6 +292,12 @@ module rft_dec_result
     end
   end
 
+  // An instrument past the table has no book and counts as stale
+  function automatic logic instrument_stale(input logic [CFG.instruments-1:0] map,
+                                            input logic [RFT_INST_W-1:0] instrument);
+    return (32'(instrument) >= CFG.instruments) || map[INST_INDEX_W'(instrument)];
+  endfunction
+
   // Staleness when the response is loaded, a cycle after the row was read
   always_comb begin
     logic legs_stale;
@@ -282,17 +305,17 @@ module rft_dec_result
     legs_stale = 1'b0;
     for (int unsigned index = 0; index < CFG.legs; index++) begin
       if (!CFG.ratio_build || (stage_definition.ratio[index] != '0)) begin
-        legs_stale = legs_stale || stale[stage_definition.leg[index]];
+        legs_stale = legs_stale || instrument_stale(stale, stage_definition.leg[index]);
       end
     end
-    listed_stale = stale[stage_definition.listed];
+    listed_stale = instrument_stale(stale, stage_definition.listed);
     case (stage_kind)
       RFT_KIND_IN_BID, RFT_KIND_IN_ASK: rsp_stale = legs_stale;
       RFT_KIND_CONS_BID, RFT_KIND_CONS_ASK:
       rsp_stale = legs_stale || (stage_definition.listed_enable && listed_stale);
       RFT_KIND_OUT0_BID, RFT_KIND_OUT0_ASK:
-      rsp_stale = listed_stale || stale[stage_definition.leg[1]];
-      default: rsp_stale = listed_stale || stale[stage_definition.leg[0]];
+      rsp_stale = listed_stale || instrument_stale(stale, stage_definition.leg[1]);
+      default: rsp_stale = listed_stale || instrument_stale(stale, stage_definition.leg[0]);
     endcase
   end
 
@@ -300,11 +323,14 @@ module rft_dec_result
   assign rsp_load = stage_valid && rsp_free;
   assign stage_leg_prices = leg_prices_t'(ram_leg_prices);
 
+  // Levels past CFG.levels read as zero at the port
   always_comb begin
     stage_ladder = '0;
     for (int unsigned kind = 0; kind < KINDS_BUILT; kind++) begin
-      if (stage_kind == rft_kind_e'(kind)) stage_ladder = rft_ladder_t'(ram_ladder[kind]);
+      if (stage_kind == rft_kind_e'(kind)) stage_ladder = ladder_t'(ram_ladder[kind]);
     end
+    rsp_ladder = '0;
+    rsp_ladder[CFG.levels-1:0] = stage_ladder;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -324,7 +350,7 @@ module rft_dec_result
       ladder_rsp.valid <= stage_ladder_valid && !rsp_stale;
       ladder_rsp.tags <= stage_tags;
       ladder_rsp.leg_price <= stage_written ? stage_leg_prices[stage_kind[0]] : '0;
-      ladder_rsp.ladder <= stage_written ? stage_ladder : '0;
+      ladder_rsp.ladder <= stage_written ? rsp_ladder : '0;
     end
   end
 
