@@ -135,6 +135,8 @@ module rft_top
   logic                                                         drain_valid;
   logic                                                         drain_ready;
   rft_cls_t                                                     drain;
+  logic               [   RFT_CHANNELS_MAX-1:0]                 drain_next;
+  logic                                                         drain_pending;
   logic                                                         redo_valid;
   logic                                                         redo_ready;
   rft_cls_t                                                     redo;
@@ -320,6 +322,8 @@ module rft_top
       .drain_valid(drain_valid),
       .drain_ready(drain_ready),
       .drain(drain),
+      .drain_next(drain_next),
+      .drain_pending(drain_pending),
       .redo_valid(redo_valid),
       .redo_ready(redo_ready),
       .redo(redo),
@@ -423,6 +427,8 @@ module rft_top
       .drain_valid(drain_valid),
       .drain_ready(drain_ready),
       .drain(drain),
+      .drain_next(drain_next),
+      .drain_pending(drain_pending),
       .channel_state(channel_state),
       .start_valid(start_valid),
       .start(start),

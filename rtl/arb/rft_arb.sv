@@ -34,12 +34,14 @@ module rft_arb
     output logic           ahead_valid,
     output rft_cls_t       ahead,
 
-    input  logic     drain_valid,
-    output logic     drain_ready,
-    input  rft_cls_t drain,
-    input  logic     redo_valid,
-    output logic     redo_ready,
-    input  rft_cls_t redo,
+    input  logic                            drain_valid,
+    output logic                            drain_ready,
+    input  rft_cls_t                        drain,
+    input  logic     [RFT_CHANNELS_MAX-1:0] drain_next,
+    input  logic                            drain_pending,
+    input  logic                            redo_valid,
+    output logic                            redo_ready,
+    input  rft_cls_t                        redo,
 
     input logic                               retire_valid,
     input rft_seq_event_t                     retire,
@@ -450,6 +452,26 @@ module rft_arb
     end
   end
 
+  // Gap close
+  // An apply of E on a channel whose window holds E + 1 holds both lines in the
+  // next cycle, and drain_pending holds them from then until the drain has
+  // passed every consecutive entry, so the window drains before any line head.
+  logic [SOURCES-1:0] source_next;
+  logic               apply_closes;
+  logic               gap_closed;
+  logic               drain_wait;
+
+  always_comb begin
+    source_next = '0;
+    for (int unsigned k = 0; k < SOURCES; k++) begin
+      for (int unsigned ch = 0; ch < CHANNELS; ch++) begin
+        if (source[k].channel == RFT_CHANNEL_W'(ch)) source_next[k] = drain_next[ch];
+      end
+    end
+  end
+
+  assign drain_wait = gap_closed || drain_pending;
+
   // Selection: redo, then drain, then the older line head with A on a tie
   logic     [        1:0] head_live;
   logic                   line_stall;
@@ -470,7 +492,7 @@ module rft_arb
     if (redo_valid) pick[SOURCE_REDO] = 1'b1;
     else if (!rollback_active) begin
       if (!drain_empty) pick[SOURCE_DRAIN] = 1'b1;
-      else if (!line_stall) begin
+      else if (!line_stall && !drain_wait) begin
         if (a_first) pick[SOURCE_A] = 1'b1;
         else if (head_live[1]) pick[SOURCE_B] = 1'b1;
       end
@@ -520,6 +542,12 @@ module rft_arb
   assign is_shadow = (pick & source_shadow) != '0;
   assign is_drop = (pick & source_drop) != '0;
   assign is_ahead = (pick & source_ahead) != '0;
+  assign apply_closes = (pick & source_apply & source_next) != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) gap_closed <= 1'b0;
+    else gap_closed <= take && apply_closes;
+  end
 
   // Classified outputs
   always_ff @(posedge clk or negedge rst_n) begin
@@ -666,6 +694,20 @@ module rft_arb
     assert property (flags_match);
   end
 
+  // No line message is classified while a closed gap waits for its drain
+  logic line_take;
+
+  assign line_take = take && (pick[SOURCE_A] || pick[SOURCE_B]);
+
+  property drain_after_close;
+    @(posedge clk) disable iff (!rst_n) take && apply_closes |=> !line_take;
+  endproperty
+  property drain_before_lines;
+    @(posedge clk) disable iff (!rst_n) drain_pending || !drain_empty |-> !line_take;
+  endproperty
+
+  assert property (drain_after_close);
+  assert property (drain_before_lines);
   assert property (cls_held);
   assert property (one_class);
   assert property (cls_kind);

@@ -25,11 +25,13 @@ module rft_recov
     input logic           b_end_valid,
     input rft_frame_end_t b_end,
 
-    input  logic     ahead_valid,
-    input  rft_cls_t ahead,
-    output logic     drain_valid,
-    input  logic     drain_ready,
-    output rft_cls_t drain,
+    input  logic                            ahead_valid,
+    input  rft_cls_t                        ahead,
+    output logic                            drain_valid,
+    input  logic                            drain_ready,
+    output rft_cls_t                        drain,
+    output logic     [RFT_CHANNELS_MAX-1:0] drain_next,
+    output logic                            drain_pending,
 
     input  rft_channel_state_t [RFT_CHANNELS_MAX-1:0] channel_state,
     output logic                                      start_valid,
@@ -405,6 +407,8 @@ module rft_recov
       .drain_valid(drain_valid),
       .drain_ready(drain_ready),
       .drain(drain),
+      .drain_next(drain_next),
+      .drain_pending(drain_pending),
       .window_drop(window_drop)
   );
 

@@ -24,9 +24,11 @@ module rft_recov_window
     input logic               [   RFT_CHANNEL_W-1:0] expiry_channel,
     input logic                                      rollback_active,
 
-    output logic     drain_valid,
-    input  logic     drain_ready,
-    output rft_cls_t drain,
+    output logic                            drain_valid,
+    input  logic                            drain_ready,
+    output rft_cls_t                        drain,
+    output logic     [RFT_CHANNELS_MAX-1:0] drain_next,
+    output logic                            drain_pending,
 
     output logic window_drop
 );
@@ -200,12 +202,29 @@ module rft_recov_window
   assign drain_stop = drain_active && !drain_issue &&
       (!drain_slot_full || rollback_active || drain_expired);
 
+  // A channel is ready to drain when its window holds E, and it is next when
+  // the window holds E + 1, so that an apply of E closes its gap
+  logic [CHANNELS-1:0] channel_ready;
+  logic                drain_wanted;
+
+  always_comb begin
+    drain_next = '0;
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      logic [SLOT_W-1:0] after;
+      after = channel_state[c].expected[SLOT_W-1:0] + 1'b1;
+      channel_ready[c] = channel_state[c].started &&
+          slot_full[c][channel_state[c].expected[SLOT_W-1:0]];
+      drain_next[c] = channel_state[c].started && slot_full[c][after];
+    end
+    drain_wanted = channel_ready != '0;
+  end
+
   always_comb begin
     drain_begin   = 1'b0;
     begin_channel = '0;
     if (!drain_active && !rollback_active) begin
       for (int c = CHANNELS - 1; c >= 0; c--) begin
-        if (channel_state[c].started && slot_full[c][channel_state[c].expected[SLOT_W-1:0]]) begin
+        if (channel_ready[c]) begin
           drain_begin   = 1'b1;
           begin_channel = channel_index_t'(c);
         end
@@ -288,6 +307,19 @@ module rft_recov_window
   );
 
   assign drain_valid = !drain_empty;
+
+  // Drain pending
+  // Raised a cycle after a window holds its channel's E and kept until the last
+  // entry of the drain has gone to rft_arb, which holds its line heads meanwhile.
+  // rft_arb covers the cycle after a gap-closing apply itself.
+  logic drain_wanted_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) drain_wanted_seen <= 1'b0;
+    else drain_wanted_seen <= drain_wanted;
+  end
+
+  assign drain_pending = drain_wanted_seen || drain_active || inflight || !drain_empty;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) window_drop <= 1'b0;
