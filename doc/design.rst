@@ -108,6 +108,22 @@ flag, so no path runs from ``drain_valid`` or ``drain`` to ``drain_ready``.
 The order of the two heads is also decided a cycle early, for
 whichever pair of heads comes next.
 
+A window entry reaches the drain buffer four cycles after the apply that
+made its channel's window hold E, and line heads must not be classified in
+between. ``rft_recov`` therefore shows per channel whether the window holds
+E + 1 (``drain_next``, a flag select by E + 1 in the slot flags, never a RAM
+read), and an apply of E on such a channel sets a flop that holds both lines
+in the next cycle. From the cycle after that, ``drain_pending`` holds them. It
+is the OR of four flops in ``rft_recov_window``: a channel's window held its E
+in the cycle before, the drain engine is active, a read is in flight, or the
+drain FIFO is not empty. The buffer in ``rft_arb`` then takes over until its
+last entry is classified. Lines never wait when no window holds its E or
+E + 1, so traffic without gaps runs as before. The assertions
+``drain_after_close`` and ``drain_before_lines`` in ``rft_arb`` check that no
+line head is taken in those cycles. A drain that a start or an expiry
+triggers holds the lines in the same way, as the reference model drains every
+window at once whatever moved E.
+
 The C compare made for a line message as it arrives also decides whether a
 message that has to wait is a copy of a final message. Such a copy is still
 written to the line queue, but the write pointer stays where it is, so the
@@ -245,6 +261,12 @@ both are high.
      - a message with s > E, to staging in ``rft_recov``
    * - ``drain_valid``, ``drain_ready``, ``drain``
      - a message from a reorder window, in order
+   * - ``drain_next``
+     - from ``rft_recov``, one bit per channel: the channel's window holds
+       E + 1, so an apply of E closes a gap
+   * - ``drain_pending``
+     - from ``rft_recov``: a window drain is due, running, or has entries on
+       their way to ``rft_arb``. Both line heads wait while it is high
    * - ``redo_valid``, ``redo_ready``, ``redo``
      - entries resubmitted by the forward walk of a rollback; highest priority
    * - ``journal_room``, ``journal_wait``

@@ -434,8 +434,11 @@ Gaps, staleness and recovery
 
 While a channel has ahead messages and E does not advance, its gap timer runs.
 It restarts from zero whenever E advances. Normally the other line fills the
-gap, and the reorder window then drains in order at one message per cycle. A
-full window drops the ahead message and counts it, and so does an ahead
+gap, and the reorder window then drains in order at one message per cycle.
+When an apply makes a channel's window hold the next expected sequence, the
+window drains every consecutive entry before any other message of either line
+is classified, on any channel. Only the redo of a rollback goes ahead of it.
+A full window drops the ahead message and counts it, and so does an ahead
 message that is 128 or more past E. When the timer reaches
 ``GAP_TIMEOUT`` the gap expires: every instrument of the channel goes stale,
 F and R become the highest sequence received from a frame that ended good,
