@@ -5,7 +5,7 @@ module rft_arb_formal
 (
     input logic                                  clk,
     input logic                                  rst_n,
-    input rft_regs_t                             regs,
+    input rft_arb_ctrl_t                         ctrl,
     input logic                                  a_msg_valid,
     input rft_rx_msg_t                           a_msg,
     input logic                                  a_end_valid,
@@ -88,7 +88,7 @@ module rft_arb_formal
   ) u_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .regs(regs),
+      .ctrl(ctrl),
       .a_msg_valid(a_msg_valid),
       .a_msg(a_msg),
       .a_end_valid(a_end_valid),

@@ -9,12 +9,9 @@ module rft_arb
 #(
     parameter rft_cfg_t CFG = RFT_CFG_CALENDAR
 ) (
-    input logic clk,
-    input logic rst_n,
-    // Only the gap timeout is read here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input rft_regs_t regs,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic          clk,
+    input logic          rst_n,
+    input rft_arb_ctrl_t ctrl,
 
     input logic           a_msg_valid,
     input rft_rx_msg_t    a_msg,
@@ -580,7 +577,7 @@ module rft_arb
   ) u_channels (
       .clk(clk),
       .rst_n(rst_n),
-      .gap_timeout(regs.gap_timeout),
+      .gap_timeout(ctrl.gap_timeout),
       .line_valid(line_valid),
       .line_msg(line_msg),
       .end_valid(end_valid),
