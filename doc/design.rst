@@ -39,7 +39,7 @@ ports is specified in the interface specification. Types are those of
        filtering of that frame's later messages and real end
    * - ``rft_recov``
      - staging and reorder windows, snapshot ingest and acceptance, the stale
-       map, the replay pool and per-instrument replay
+       map, the instrument table, the replay pool and per-instrument replay
    * - ``rft_syst``
      - event masks, ready bitmap, scheduler and coalescing, mirror reads, the
        ten two-stage cells, the merge and the implied-out walks
@@ -570,13 +570,35 @@ the start lands, and a first good frame that ends in that cycle leaves the
 channel alone. A start therefore reaches the book a cycle later than an
 ordinary accept.
 
-A gap expiry on the channel or a stale request for the instrument cancels a
-replay. The running one is abandoned at once. A queued one is marked and
+A gap expiry on the channel, a stale request for the instrument or its move
+cancels a replay. The running one is abandoned at once. A queued one is marked and
 dropped when it reaches the head, and until then a new snapshot for that
 instrument waits, so that the queue never holds two jobs for it. The journal
 sees the cancel one cycle later, because ``scan_valid`` comes straight from
 the replay state register. A ``scan_done`` in that cycle finds the replay
 gone and is ignored, so the instrument stays stale.
+
+``rft_recov`` keeps the instrument table, ``CFG.instruments`` entries of enable
+and channel in flops, and answers every INSTRUMENT access of the table port
+in the next cycle. The expiry, the floor raise of a stale request and the
+snapshot checks read the channel from it. A write that clears the enable of
+an enabled instrument or gives it another channel is registered as a move.
+In the next cycle the move acts like a stale request on the channel that the
+instrument has after the write: the mark shows on ``stale`` at once, F of
+that channel rises to C - 1 and a queued or running replay is cancelled. The
+mark is sticky like that of an expiry, so an undone integrity failure of an
+older entry cannot clear it.
+
+Entries of a moved instrument that were classified on its old channel keep
+that channel. They still retire into the pool, and the pool walk compares
+every entry's channel with the instrument's channel at the walk's start and
+skips the others. The tail probe only drops a whole list when the newest
+entry is of the instrument's channel, because a foreign newest entry says
+nothing about the older ones. A checked snapshot whose frame came on a
+channel other than the instrument's, or for a disabled instrument, is
+ignored. The journal's part is to count a buffered entry from another
+channel as applied in ``journal_applied``, so that the scan of a replay never
+meets one.
 
 The pool also sweeps its ring at one slot per cycle, reading a second copy
 of the owner RAM. An entry that has fallen more than 2^30 behind its

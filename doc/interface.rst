@@ -455,9 +455,18 @@ rows and on an integrity failure, and F then rises to C - 1. A write to
 ``INSTRUMENT[i]`` that clears the enable of an enabled instrument, or changes
 its channel, makes it stale in the same way, with F of the channel that it
 has after the write rising to C - 1 and any replay of it abandoned. An
-instrument that is enabled again stays stale until a snapshot recovers it. F and R only
-rise, and as C advances they are dragged up to C - 2^30 so that no comparison
-spans more than 2^31.
+instrument that is enabled again stays stale until a snapshot recovers it. F
+and R only rise, and as C advances they are dragged up to C - 2^30 so that no
+comparison spans more than 2^31.
+
+Messages of an instrument that were classified on a channel that it has left
+are never replayed on its new channel. They still go to the replay pool when
+they retire, but a replay skips every pool entry of a channel other than the
+one that the instrument has when the replay starts. The journal counts a
+buffered entry of the instrument from another channel like an applied one,
+so a snapshot is refused while such an entry is in the journal. A snapshot
+whose frame came on a channel other than the instrument's, or for an
+instrument that is not enabled when it is decided, is ignored.
 
 A snapshot is taken from the snapshot line and committed when its frame ends
 good. It consists of a header and then the bid levels 0 to n-1 and the ask
@@ -472,6 +481,8 @@ instrument is:
 
    * - condition
      - outcome
+   * - the instrument is not enabled, or has another channel than the frame
+     - ignored, counted
    * - the channel has not started
      - accepted, and the channel starts from S
    * - the instrument is valid, or a replay of it is queued or running
@@ -480,7 +491,8 @@ instrument is:
      - refused as older than the buffered incrementals, counted
    * - S >= E
      - refused as ahead of the incrementals, counted
-   * - the journal holds an applied, held or failed entry of the instrument
+   * - the journal holds an applied, held or failed entry of the instrument,
+       or a buffered one from another channel
      - refused, counted
    * - otherwise
      - accepted

@@ -3,18 +3,29 @@
 // writes accepted ones to the books and queues their replays. A replay walks
 // the instrument's pool list and then has the book convert its buffered
 // entries still in the journal, and the instrument turns valid once that scan
-// has passed the newest of them.
+// has passed the newest of them. It also keeps the instrument table, and a
+// write that takes an enabled instrument off its channel makes it stale.
 module rft_recov
   import rft_pkg::*;
 #(
-    parameter rft_cfg_t CFG = RFT_CFG_CALENDAR
+    parameter rft_cfg_t CFG = RFT_CFG_CALENDAR,
+    parameter type row_t = rft_level_t[CFG.levels-1:0],
+    parameter type snap_write_t = struct packed {
+      logic [RFT_INST_W-1:0] instrument;
+      logic [RFT_SEQ_W-1:0]  seq;
+      row_t                  bid;
+      row_t                  ask;
+    },
+    parameter type table_req_t = rft_table_req_t,
+    parameter type table_rsp_t = rft_table_rsp_t
 ) (
     input logic clk,
     input logic rst_n,
-    // Only the instrument channels are read here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input rft_regs_t regs,
-    /* verilator lint_on UNUSEDSIGNAL */
+
+    input  logic       table_req_valid,
+    input  table_req_t table_req,
+    output logic       table_rsp_valid,
+    output table_rsp_t table_rsp,
 
     input logic           snap_msg_valid,
     input rft_rx_msg_t    snap_msg,
@@ -43,28 +54,28 @@ module rft_recov
     input  logic               [   RFT_CHANNEL_W-1:0] expiry_channel,
     input  logic                                      rollback_active,
 
-    output logic             [RFT_INSTRUMENTS_MAX-1:0] stale,
-    input  logic                                       stale_req_valid,
-    input  rft_stale_req_t                             stale_req,
-    output logic                                       stale_event_valid,
-    output rft_stale_event_t                           stale_event,
-    input  logic             [RFT_INSTRUMENTS_MAX-1:0] journal_applied,
-    input  logic                                       unfail_valid,
-    input  logic             [         RFT_INST_W-1:0] unfail_instrument,
+    output logic             [CFG.instruments-1:0] stale,
+    input  logic                                   stale_req_valid,
+    input  rft_stale_req_t                         stale_req,
+    output logic                                   stale_event_valid,
+    output rft_stale_event_t                       stale_event,
+    input  logic             [CFG.instruments-1:0] journal_applied,
+    input  logic                                   unfail_valid,
+    input  logic             [     RFT_INST_W-1:0] unfail_instrument,
 
-    output logic                             snap_write_valid,
-    input  logic                             snap_write_ready,
-    output rft_snap_write_t                  snap_write,
-    output logic                             replay_valid,
-    input  logic                             replay_ready,
-    output rft_cls_t                         replay,
-    input  logic                             pool_push_valid,
-    input  rft_cls_t                         pool_push,
-    output logic                             pool_closing,
-    output logic                             scan_valid,
-    output logic            [RFT_INST_W-1:0] scan_instrument,
-    output logic            [ RFT_SEQ_W-1:0] scan_seq,
-    input  logic                             scan_done,
+    output logic                         snap_write_valid,
+    input  logic                         snap_write_ready,
+    output snap_write_t                  snap_write,
+    output logic                         replay_valid,
+    input  logic                         replay_ready,
+    output rft_cls_t                     replay,
+    input  logic                         pool_push_valid,
+    input  rft_cls_t                     pool_push,
+    output logic                         pool_closing,
+    output logic                         scan_valid,
+    output logic        [RFT_INST_W-1:0] scan_instrument,
+    output logic        [ RFT_SEQ_W-1:0] scan_seq,
+    input  logic                         scan_done,
 
     output rft_recov_counts_t counts
 );
@@ -97,18 +108,19 @@ module rft_recov
   endfunction
 
   // Snapshot ingest
-  logic                         done_valid;
-  logic                         done_ready;
-  logic     [   RFT_INST_W-1:0] done_instrument;
-  logic     [    RFT_SEQ_W-1:0] done_seq;
-  logic     [RFT_CHANNEL_W-1:0] done_channel;
-  rft_row_t                     done_bid;
-  rft_row_t                     done_ask;
-  logic                         snap_malformed;
-  logic                         snap_no_room;
+  logic                     done_valid;
+  logic                     done_ready;
+  logic [   RFT_INST_W-1:0] done_instrument;
+  logic [    RFT_SEQ_W-1:0] done_seq;
+  logic [RFT_CHANNEL_W-1:0] done_channel;
+  row_t                     done_bid;
+  row_t                     done_ask;
+  logic                     snap_malformed;
+  logic                     snap_no_room;
 
   rft_recov_snap #(
       .CFG  (CFG),
+      .row_t(row_t),
       .DEPTH(SNAP_DEPTH)
   ) u_snap (
       .clk(clk),
@@ -128,9 +140,65 @@ module rft_recov
       .no_room(snap_no_room)
   );
 
+  // Instrument table
+  // Every INSTRUMENT access is answered in the next cycle. A write that clears
+  // the enable of an enabled instrument or changes its channel is registered
+  // as a move, which a cycle later acts like an integrity failure on the
+  // channel that the instrument has after the write.
+  rft_inst_entry_t [  INSTRUMENTS-1:0] inst_table;
+  logic                                table_access;
+  logic                                table_in_range;
+  logic            [ INST_INDEX_W-1:0] table_index;
+  rft_inst_entry_t                     table_old;
+  rft_inst_entry_t                     table_new;
+  logic                                table_write;
+  logic                                move_valid;
+  logic            [   RFT_INST_W-1:0] move_instrument;
+  logic            [RFT_CHANNEL_W-1:0] move_channel;
+
+  assign table_access = table_req_valid && table_req.target == RFT_TABLE_INSTRUMENT;
+  assign table_in_range = (RFT_TABLE_INDEX_W + 1)'(table_req.index) <
+      (RFT_TABLE_INDEX_W + 1)'(INSTRUMENTS) && table_req.word == '0;
+  assign table_index = table_req.index[INST_INDEX_W-1:0];
+  assign table_old = inst_table[table_index];
+  assign table_new = rft_inst_write(table_old, table_req.data, table_req.strobe);
+  assign table_write = table_access && table_req.write && table_in_range;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inst_table <= '0;
+      table_rsp_valid <= 1'b0;
+      table_rsp <= '0;
+      move_valid <= 1'b0;
+      move_instrument <= '0;
+      move_channel <= '0;
+    end else begin
+      if (table_write) inst_table[table_index] <= table_new;
+      table_rsp_valid <= table_access;
+      table_rsp.data <= (table_access && !table_req.write && table_in_range) ? rft_inst_read(
+          table_old
+      ) : '0;
+      move_valid <= table_write && table_old.enable &&
+          (!table_new.enable || table_new.channel != table_old.channel);
+      move_instrument <= RFT_INST_W'(table_index);
+      move_channel <= table_new.channel;
+    end
+  end
+
+  // Channel of an instrument, and its enable, from the table
+  function automatic logic [RFT_CHANNEL_W-1:0] channel_of(input logic [RFT_INST_W-1:0] instrument);
+    return inst_table[instrument[INST_INDEX_W-1:0]].channel;
+  endfunction
+
+  function automatic logic expires(input int unsigned instrument);
+    return expiry_valid && inst_table[instrument].enable &&
+        inst_table[instrument].channel == expiry_channel;
+  endfunction
+
   // Snapshot acceptance
   accept_state_e                   accept_state;
   logic                            snap_started;
+  logic                            snap_foreign;
   logic          [  RFT_SEQ_W-1:0] snap_floor;
   logic          [  RFT_SEQ_W-1:0] snap_expected;
   logic                            snap_stale;
@@ -158,8 +226,14 @@ module rft_recov
   assign snap_started = channel_state[done_channel].started;
   assign snap_floor = channel_state[done_channel].floor;
   assign snap_expected = channel_state[done_channel].expected;
-  assign snap_stale = stale[done_instrument];
+  assign snap_stale = stale[done_instrument[INST_INDEX_W-1:0]];
   assign snap_replaying = replaying[done_instrument[INST_INDEX_W-1:0]];
+
+  // A snapshot taken on a channel that the instrument has left, or for an
+  // instrument disabled since, is ignored
+  assign snap_foreign = !inst_table[done_instrument[INST_INDEX_W-1:0]].enable || channel_of(
+      done_instrument
+  ) != done_channel;
   assign snap_cancelled = cancelled[done_instrument[INST_INDEX_W-1:0]];
 
   // Decisions wait out a rollback, because E is being rewound during it. A
@@ -176,11 +250,12 @@ module rft_recov
     take_journal = 1'b0;
     take_accept = 1'b0;
     if (decide) begin
-      if (!snap_started) take_start = 1'b1;
+      if (snap_foreign) take_ignore = 1'b1;
+      else if (!snap_started) take_start = 1'b1;
       else if (!snap_stale || snap_replaying) take_ignore = 1'b1;
       else if (seq_lt(done_seq, snap_floor)) take_old = 1'b1;
       else if (!seq_lt(done_seq, snap_expected)) take_ahead = 1'b1;
-      else if (journal_applied[done_instrument]) take_journal = 1'b1;
+      else if (journal_applied[done_instrument[INST_INDEX_W-1:0]]) take_journal = 1'b1;
       else take_accept = 1'b1;
     end
   end
@@ -219,12 +294,13 @@ module rft_recov
   assign snap_write.bid = done_bid;
   assign snap_write.ask = done_ask;
 
-  // A gap expiry on the instrument's channel, or a new stale request for it,
-  // cancels the recovery at any step. During the write the handshake has to
-  // finish first, so the loss is remembered and no replay is queued.
+  // A gap expiry on the instrument's channel, a new stale request for it or
+  // its move cancels the recovery at any step. During the write the handshake
+  // has to finish first, so the loss is remembered and no replay is queued.
   function automatic logic lost_for(input logic [RFT_INST_W-1:0] instrument);
-    return (expiry_valid && regs.inst_channel[instrument] == expiry_channel) ||
-        (stale_req_valid && stale_req.instrument == instrument);
+    return expires(int'(instrument[INST_INDEX_W-1:0])) ||
+        (stale_req_valid && stale_req.instrument == instrument) ||
+        (move_valid && move_instrument == instrument);
   endfunction
 
   assign write_lost_now = lost_for(done_instrument);
@@ -337,9 +413,10 @@ module rft_recov
     if (replay_skip) replay_clear[queue_head.instrument[INST_INDEX_W-1:0]] = 1'b1;
     if (replay_end) replay_clear[replay_instrument[INST_INDEX_W-1:0]] = 1'b1;
     for (int unsigned i = 0; i < INSTRUMENTS; i++) begin
-      if (expiry_valid && regs.inst_channel[i] == expiry_channel) cancel_set[i] = 1'b1;
+      if (expires(i)) cancel_set[i] = 1'b1;
     end
     if (stale_req_valid) cancel_set[stale_req.instrument[INST_INDEX_W-1:0]] = 1'b1;
+    if (move_valid) cancel_set[move_instrument[INST_INDEX_W-1:0]] = 1'b1;
     cancel_set = cancel_set & replaying;
     if (replay_state != REPLAY_IDLE) cancel_set[replay_instrument[INST_INDEX_W-1:0]] = 1'b0;
   end
@@ -362,6 +439,8 @@ module rft_recov
     for (int unsigned c = 0; c < RFT_CHANNELS_MAX; c++) pool_commit[c] = channel_state[c].commit;
   end
 
+  // A walk passes over the entries that were classified on a channel other
+  // than the instrument's channel at the walk's start
   rft_recov_pool #(
       .CFG(CFG)
   ) u_pool (
@@ -371,6 +450,7 @@ module rft_recov
       .push(pool_push),
       .walk_start(replay_begin),
       .walk_instrument(queue_head.instrument),
+      .walk_channel(channel_of(queue_head.instrument)),
       .walk_seq(queue_head.seq),
       .walk_abandon(walk_abandon),
       .walk_closing(pool_closing),
@@ -426,9 +506,10 @@ module rft_recov
     set_mask   = '0;
     clear_mask = '0;
     for (int unsigned i = 0; i < INSTRUMENTS; i++) begin
-      if (expiry_valid && regs.inst_channel[i] == expiry_channel) set_mask[i] = 1'b1;
+      if (expires(i)) set_mask[i] = 1'b1;
     end
     if (stale_req_valid) set_mask[stale_req.instrument[INST_INDEX_W-1:0]] = 1'b1;
+    if (move_valid) set_mask[move_instrument[INST_INDEX_W-1:0]] = 1'b1;
     if (scan_finished) clear_mask[replay_instrument[INST_INDEX_W-1:0]] = 1'b1;
     if (unfail_valid && !sticky[unfail_instrument[INST_INDEX_W-1:0]]) begin
       clear_mask[unfail_instrument[INST_INDEX_W-1:0]] = 1'b1;
@@ -436,14 +517,16 @@ module rft_recov
   end
 
   // Stale marks that a rollback must leave alone
-  // An undone integrity failure clears its own mark, unless an expiry or a
-  // double-bit error has made the instrument stale since.
+  // An undone integrity failure clears its own mark, unless an expiry, a
+  // double-bit error or a move has made the instrument stale since.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sticky <= '0;
     end else begin
       for (int unsigned i = 0; i < INSTRUMENTS; i++) begin
-        if (expiry_valid && regs.inst_channel[i] == expiry_channel) sticky[i] <= 1'b1;
+        if (expires(i)) sticky[i] <= 1'b1;
+        else if (move_valid && move_instrument[INST_INDEX_W-1:0] == INST_INDEX_W'(i))
+          sticky[i] <= 1'b1;
         else if (stale_req_valid && stale_req.cause == RFT_STALE_ECC &&
                  stale_req.instrument[INST_INDEX_W-1:0] == INST_INDEX_W'(i))
           sticky[i] <= 1'b1;
@@ -480,16 +563,16 @@ module rft_recov
     end
   end
 
-  // A stale request shows on the map in its own cycle, one cycle ahead of
-  // the register, so that jobs issued meanwhile already see it.
+  // A stale request or a move shows on the map in its own cycle, one cycle
+  // ahead of the register, so that jobs issued meanwhile already see it.
   always_comb begin
-    stale = '1;
-    stale[INSTRUMENTS-1:0] = stale_map;
-    if (stale_req_valid) stale[stale_req.instrument] = 1'b1;
+    stale = stale_map;
+    if (stale_req_valid) stale[stale_req.instrument[INST_INDEX_W-1:0]] = 1'b1;
+    if (move_valid) stale[move_instrument[INST_INDEX_W-1:0]] = 1'b1;
   end
 
   // Floor raises, one channel per cycle
-  // A stale request raises F to C - 1 and a dropped pool entry raises it to
+  // A stale request or a move raises F to C - 1 and a dropped pool entry raises it to
   // that entry's sequence. Raises that wait for their turn merge into the
   // highest one of their channel. An abandoned replay needs no raise of its
   // own, because its cause raises F already.
@@ -517,7 +600,9 @@ module rft_recov
     for (int unsigned c = 0; c < CHANNELS; c++) begin
       raise_seq_next[c] = raise_seq[c];
       if (raise_mask[c]) raise_seq_next[c] = '0;
-      if (stale_req_valid && regs.inst_channel[stale_req.instrument] == RFT_CHANNEL_W'(c)) begin
+      if ((stale_req_valid && channel_of(
+              stale_req.instrument
+          ) == RFT_CHANNEL_W'(c)) || (move_valid && move_channel == RFT_CHANNEL_W'(c))) begin
         raise_set[c] = 1'b1;
         raise_seq_next[c] = channel_state[c].commit - 1'b1;
       end

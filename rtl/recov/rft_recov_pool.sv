@@ -15,16 +15,17 @@ module rft_recov_pool
     input logic     push_valid,
     input rft_cls_t push,
 
-    input  logic                  walk_start,
+    input  logic                     walk_start,
     // Smaller builds use the low bits of the instrument number
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [RFT_INST_W-1:0] walk_instrument,
+    input  logic [   RFT_INST_W-1:0] walk_instrument,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic [ RFT_SEQ_W-1:0] walk_seq,
-    input  logic                  walk_abandon,
-    output logic                  walk_closing,
-    output logic                  walk_done,
-    output logic                  walk_lost,
+    input  logic [    RFT_SEQ_W-1:0] walk_seq,
+    input  logic [RFT_CHANNEL_W-1:0] walk_channel,
+    input  logic                     walk_abandon,
+    output logic                     walk_closing,
+    output logic                     walk_done,
+    output logic                     walk_lost,
 
     output logic     replay_valid,
     input  logic     replay_ready,
@@ -145,6 +146,7 @@ module rft_recov_pool
   logic                            walk_active;
   inst_t                           walk_inst;
   logic     [       RFT_SEQ_W-1:0] walk_floor;
+  logic     [   RFT_CHANNEL_W-1:0] walk_own;
   logic                            walk_have;
   ptr_t                            walk_addr;
   logic                            walk_issue;
@@ -155,6 +157,7 @@ module rft_recov_pool
   ptr_t                            link_walk_fix;
   logic                            link_walk_fixed;
   ptr_t                            walk_link;
+  logic                            walk_foreign;
   logic                            walk_skip;
   logic                            walk_pop;
   logic                            walk_tail;
@@ -169,7 +172,8 @@ module rft_recov_pool
 
   assign walk_entry = rft_cls_t'(walk_data);
   assign walk_link = link_walk_fixed ? link_walk_fix : link_walk_ram;
-  assign walk_skip = seq_le(walk_entry.msg.seq, walk_floor) || dragged[walk_addr];
+  assign walk_foreign = walk_entry.channel != walk_own;
+  assign walk_skip = seq_le(walk_entry.msg.seq, walk_floor) || dragged[walk_addr] || walk_foreign;
   assign walk_tail = walk_addr == tail[walk_inst];
 
   // Dropping the head of the list being walked abandons the walk
@@ -195,9 +199,10 @@ module rft_recov_pool
   // A walk first reads the list's tail. When even the newest entry is at or
   // below the snapshot's sequence, the whole list is dropped at once instead
   // of being walked, so an old full pool does not hold up the recovery. The
-  // tail must not have moved since the read.
+  // tail must not have moved since the read. A newest entry from another
+  // channel says nothing about the older ones, so the list is walked then.
   assign probe_clear = probe_have && !walk_drop && listed[walk_inst] &&
-      tail[walk_inst] == walk_addr && walk_skip;
+      tail[walk_inst] == walk_addr && walk_skip && !walk_foreign;
 
   // The next read is the head that the list will have after this cycle. A
   // head created in this cycle is read one cycle later, once it is written.
@@ -225,6 +230,7 @@ module rft_recov_pool
       walk_active <= 1'b0;
       walk_inst <= '0;
       walk_floor <= '0;
+      walk_own <= '0;
       walk_have <= 1'b0;
       walk_probed <= 1'b0;
       probe_have <= 1'b0;
@@ -236,6 +242,7 @@ module rft_recov_pool
         walk_active <= 1'b1;
         walk_inst   <= inst_t'(walk_instrument);
         walk_floor  <= walk_seq;
+        walk_own    <= walk_channel;
         walk_have   <= 1'b0;
         walk_probed <= 1'b0;
         probe_have  <= 1'b0;

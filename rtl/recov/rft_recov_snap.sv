@@ -7,6 +7,7 @@ module rft_recov_snap
   import rft_pkg::*;
 #(
     parameter rft_cfg_t CFG = RFT_CFG_CALENDAR,
+    parameter type row_t = rft_level_t[CFG.levels-1:0],
     parameter int unsigned DEPTH = 128
 ) (
     input logic clk,
@@ -20,18 +21,19 @@ module rft_recov_snap
     input rft_frame_end_t snap_end,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    output logic                         done_valid,
-    input  logic                         done_ready,
-    output logic     [   RFT_INST_W-1:0] done_instrument,
-    output logic     [    RFT_SEQ_W-1:0] done_seq,
-    output logic     [RFT_CHANNEL_W-1:0] done_channel,
-    output rft_row_t                     done_bid,
-    output rft_row_t                     done_ask,
-    output logic                         malformed,
-    output logic                         no_room
+    output logic                     done_valid,
+    input  logic                     done_ready,
+    output logic [   RFT_INST_W-1:0] done_instrument,
+    output logic [    RFT_SEQ_W-1:0] done_seq,
+    output logic [RFT_CHANNEL_W-1:0] done_channel,
+    output row_t                     done_bid,
+    output row_t                     done_ask,
+    output logic                     malformed,
+    output logic                     no_room
 );
 
   localparam int unsigned LEVELS = CFG.levels;
+  localparam int unsigned LEVEL_INDEX_W = rft_clog2(LEVELS);
   localparam int unsigned COUNT_W = 8;
 
   typedef struct packed {
@@ -260,11 +262,11 @@ module rft_recov_snap
         done_ask <= '0;
       end else if (state == CHECK_LEVELS && level_ok) begin
         if (want_ask) begin
-          done_ask[want_level[RFT_LEVEL_W-1:0]].price <= entry.msg.price;
-          done_ask[want_level[RFT_LEVEL_W-1:0]].quantity <= entry.msg.quantity;
+          done_ask[want_level[LEVEL_INDEX_W-1:0]].price <= entry.msg.price;
+          done_ask[want_level[LEVEL_INDEX_W-1:0]].quantity <= entry.msg.quantity;
         end else begin
-          done_bid[want_level[RFT_LEVEL_W-1:0]].price <= entry.msg.price;
-          done_bid[want_level[RFT_LEVEL_W-1:0]].quantity <= entry.msg.quantity;
+          done_bid[want_level[LEVEL_INDEX_W-1:0]].price <= entry.msg.price;
+          done_bid[want_level[LEVEL_INDEX_W-1:0]].quantity <= entry.msg.quantity;
         end
       end
     end
