@@ -39,7 +39,7 @@ ports is specified in the interface specification. Types are those of
        filtering of that frame's later messages and real end
    * - ``rft_recov``
      - staging and reorder windows, snapshot ingest and acceptance, the stale
-       map, the replay pool and per-instrument replay
+       map, the instrument table, the replay pool and per-instrument replay
    * - ``rft_syst``
      - the spread table, event masks, ready bitmap, scheduler and coalescing,
        mirror reads, one two-stage cell per level, the merge and the
@@ -108,6 +108,22 @@ after their transfer. ``drain_ready`` is the buffer's registered not-full
 flag, so no path runs from ``drain_valid`` or ``drain`` to ``drain_ready``.
 The order of the two heads is also decided a cycle early, for
 whichever pair of heads comes next.
+
+A window entry reaches the drain buffer four cycles after the apply that
+made its channel's window hold E, and line heads must not be classified in
+between. ``rft_recov`` therefore shows per channel whether the window holds
+E + 1 (``drain_next``, a flag select by E + 1 in the slot flags, never a RAM
+read), and an apply of E on such a channel sets a flop that holds both lines
+in the next cycle. From the cycle after that, ``drain_pending`` holds them. It
+is the OR of four flops in ``rft_recov_window``: a channel's window held its E
+in the cycle before, the drain engine is active, a read is in flight, or the
+drain FIFO is not empty. The buffer in ``rft_arb`` then takes over until its
+last entry is classified. Lines never wait when no window holds its E or
+E + 1, so traffic without gaps runs as before. The assertions
+``drain_after_close`` and ``drain_before_lines`` in ``rft_arb`` check that no
+line head is taken in those cycles. A drain that a start or an expiry
+triggers holds the lines in the same way, as the reference model drains every
+window at once whatever moved E.
 
 The C compare made for a line message as it arrives also decides whether a
 message that has to wait is a copy of a final message. Such a copy is still
@@ -275,6 +291,12 @@ both are high.
      - a message with s > E, to staging in ``rft_recov``
    * - ``drain_valid``, ``drain_ready``, ``drain``
      - a message from a reorder window, in order
+   * - ``drain_next``
+     - from ``rft_recov``, one bit per channel: the channel's window holds
+       E + 1, so an apply of E closes a gap
+   * - ``drain_pending``
+     - from ``rft_recov``: a window drain is due, running, or has entries on
+       their way to ``rft_arb``. Both line heads wait while it is high
    * - ``redo_valid``, ``redo_ready``, ``redo``
      - entries resubmitted by the forward walk of a rollback; highest priority
    * - ``journal_room``, ``journal_wait``
@@ -635,13 +657,35 @@ the start lands, and a first good frame that ends in that cycle leaves the
 channel alone. A start therefore reaches the book a cycle later than an
 ordinary accept.
 
-A gap expiry on the channel or a stale request for the instrument cancels a
-replay. The running one is abandoned at once. A queued one is marked and
+A gap expiry on the channel, a stale request for the instrument or its move
+cancels a replay. The running one is abandoned at once. A queued one is marked and
 dropped when it reaches the head, and until then a new snapshot for that
 instrument waits, so that the queue never holds two jobs for it. The journal
 sees the cancel one cycle later, because ``scan_valid`` comes straight from
 the replay state register. A ``scan_done`` in that cycle finds the replay
 gone and is ignored, so the instrument stays stale.
+
+``rft_recov`` keeps the instrument table, ``CFG.instruments`` entries of enable
+and channel in flops, and answers every INSTRUMENT access of the table port
+in the next cycle. The expiry, the floor raise of a stale request and the
+snapshot checks read the channel from it. A write that clears the enable of
+an enabled instrument or gives it another channel is registered as a move.
+In the next cycle the move acts like a stale request on the channel that the
+instrument has after the write: the mark shows on ``stale`` at once, F of
+that channel rises to C - 1 and a queued or running replay is cancelled. The
+mark is sticky like that of an expiry, so an undone integrity failure of an
+older entry cannot clear it.
+
+Entries of a moved instrument that were classified on its old channel keep
+that channel. They still retire into the pool, and the pool walk compares
+every entry's channel with the instrument's channel at the walk's start and
+skips the others. The tail probe only drops a whole list when the newest
+entry is of the instrument's channel, because a foreign newest entry says
+nothing about the older ones. A checked snapshot whose frame came on a
+channel other than the instrument's, or for a disabled instrument, is
+ignored. The journal's part is to count a buffered entry from another
+channel as applied in ``journal_applied``, so that the scan of a replay never
+meets one.
 
 The pool also sweeps its ring at one slot per cycle, reading a second copy
 of the owner RAM. An entry that has fallen more than 2^30 behind its
