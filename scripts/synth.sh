@@ -25,7 +25,7 @@ export RFT_MACRO_LIBS=$macro_libs
 status=0
 printf '%-10s %10s %12s %10s\n' unit cells area_um2 wns_ps > "$build/summary.txt"
 for unit in $units; do
-  export RFT_SYNTH_DIR=$build RFT_LIB_DIR=$build/lib RFT_FILELIST=$build/synth.f RFT_TOP=$unit
+  export RFT_SDC=$root/syn/rft.sdc RFT_SYNTH_DIR=$build RFT_LIB_DIR=$build/lib RFT_FILELIST=$build/synth.f RFT_TOP=$unit
   if ! TMPDIR=/tmp yosys -q -l "$build/$unit.yosys.log" -c "$root/syn/synth.tcl"; then
     echo "synthesis of $unit failed; see $build/$unit.yosys.log"
     status=1

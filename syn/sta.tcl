@@ -13,20 +13,9 @@ foreach lib [concat [lsort [glob $::env(RFT_LIB_DIR)/*.lib]] $::env(RFT_MACRO_LI
 }
 read_verilog $build/$top.v
 link_design $top
-create_clock -name clk -period 2560 [get_ports clk]
-
-# Unit ports: another unit's register on each side, so a quarter of the period is spent outside
-set data_inputs {}
-foreach port [all_inputs] {
-  set name [get_full_name $port]
-  if {$name ne "clk" && $name ne "rst_n"} {
-    lappend data_inputs $port
-  }
-}
-set_input_delay -clock clk -max 640 $data_inputs
-set_input_delay -clock clk -min 0 $data_inputs
-set_output_delay -clock clk -max 640 [all_outputs]
-set_output_delay -clock clk -min 0 [all_outputs]
+# Clock and port delays of the layout, so that a unit's synthesis is timed against the same
+# budget as its layout. Reset is unbuffered before placement and is left out.
+read_sdc $::env(RFT_SDC)
 set_false_path -from [get_ports rst_n]
 
 repair_design
