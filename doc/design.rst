@@ -14,7 +14,7 @@ ports is specified in the interface specification. Types are those of
    s_axis_snap ► rft_rx(S) ─┼──────┼──┼──► rft_recov ◄┘       reads        │
                             │      └──┴── (ahead, drain, redo)             │
                             └── frame start and end events ────────────────┘
-   s_axil ──► rft_csr ──► regs to every unit, counters and status back
+   s_axil ──► rft_csr ──► unit control and the table port, counters and status back
 
 .. list-table:: Units
    :header-rows: 1
@@ -23,8 +23,9 @@ ports is specified in the interface specification. Types are those of
      - what it owns
    * - ``rft_rx`` (three)
      - Ethernet, IPv4 and UDP checks, message realignment across beats,
-       malformed-message checks, frame tags, UDP checksum, length and
-       duration limits, frame start and end events
+       malformed-message checks against its own copy of the instrument table,
+       frame tags, UDP checksum, length and duration limits, frame start and
+       end events
    * - ``rft_arb``
      - line queues, the merge of A and B, the drain and redo inputs, the
        classifier, E, C, F and R per channel, gap timers and expiry
@@ -47,7 +48,8 @@ ports is specified in the interface specification. Types are those of
      - thresholds, decisions, retracts and squash, the result RAM and the
        ladder read port, notifications, the output arbiter
    * - ``rft_csr``
-     - AXI4-Lite register file, ``regs``, counters and status
+     - AXI4-Lite register file, the control registers, counters and status,
+       the master side of the table access port
 
 Common pieces are ``rft_ram_1r1w`` (every RAM, with a registered read port
 and old data on a read that meets a write to the same address),
@@ -160,25 +162,122 @@ arrived.
 Register access
 ---------------
 
-The register map is split into banks so that no address, data or strobe bit
-drives the whole file. The general block (0x0000 to 0x00FF), the sequence,
-counter and stale blocks each form one bank, and the instrument, spread and
-threshold tables are split into banks of 128, 32 and 8 entries. Each bank
-has its own copy of the access, loaded only when the access falls in it.
+``rft_csr`` holds the control registers, the counters and the status views,
+and sends the control fields to the units as three structs: ``rx_ctrl`` (the
+channel registers and ``DURATION_LIMIT``) to the receivers, ``arb_ctrl``
+(``GAP_TIMEOUT``) to ``rft_arb`` and ``dec_ctrl`` (``CONTROL``) to
+``rft_dec``. The instrument, spread and threshold tables are not kept here.
+Each lives in the unit that reads it, and ``rft_csr`` reaches it through the
+table access port described below.
 
-A write goes ahead once its address and data have both arrived and no write
-response is pending, and ``bvalid`` rises in the next cycle. In that cycle
-the address, data and strobes wait in the stage register of the bank being
-written, and the addressed register takes the strobed bytes at the end of
-the cycle. A read issued after the write response therefore always returns
-the new value.
+A control register write goes ahead once its address and data have both
+arrived, and ``bvalid`` rises in the next cycle. In that cycle the address,
+data and strobes wait in a stage register, and the addressed register takes
+the strobed bytes at the end of the cycle. A read issued after the write
+response therefore always returns the new value. A new write is taken only
+once the previous response has been accepted, so a write never waits behind
+an unanswered response and the bound on table accesses holds whatever the
+master does with ``bready``.
 
-A read is answered three cycles after its address handshake. In the first
-cycle after the handshake each bank picks the addressed word from its own
-copy of the address, in the second the word of the addressed bank is
-chosen, and in the third ``rvalid`` is high. Counters and status are
-sampled in the first of these cycles. A read of ``TOB_PRICE`` or ``TOB_QUANTITY`` asks ``rft_book`` for
-level 0 instead and is answered when the level returns.
+A read is answered three cycles after its address handshake. The general
+block (0x0000 to 0x00FF), the sequence, counter and stale blocks each form a
+bank with its own copy of the read address, loaded only when the read falls
+in it. In the first cycle after the handshake each bank picks the addressed
+word, in the second the word of the addressed bank is chosen, and in the
+third ``rvalid`` is high. Counters and status are sampled in the first of
+these cycles. ``STALE`` words cover 256 instruments, and bits past
+``CFG.instruments`` read zero. A read of ``TOB_PRICE`` or ``TOB_QUANTITY``
+asks ``rft_book`` for level 0 instead and is answered when the level returns.
+
+Table access port
+~~~~~~~~~~~~~~~~~
+
+An access to ``INSTRUMENT``, ``SPREAD`` words 0 to 2 or ``THRESHOLD`` words 0
+to 4 of an entry below the configured count becomes a table access. Every
+other address in those blocks reads zero and ignores writes, with the timing
+of a control register. ``rft_csr`` sends the access as a one-cycle
+``table_req_valid`` pulse with ``table_req``, broadcast to the three
+receivers, ``rft_book``, ``rft_recov``, ``rft_syst`` and ``rft_dec``.
+
+.. list-table:: ``table_req``
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``write``
+     - write (1) or read (0)
+   * - ``target``
+     - ``RFT_TABLE_INSTRUMENT``, ``RFT_TABLE_SPREAD`` or ``RFT_TABLE_THRESHOLD``
+   * - ``index``
+     - the instrument, the spread, or ``{spread, direction}`` for a threshold
+   * - ``word``
+     - the register's byte offset in its entry divided by four
+   * - ``data``, ``strobe``
+     - the write data and byte strobes, zero for a read
+
+Every copy and the owner apply a write at the clock edge that ends the
+request cycle, through the word functions of ``rft_pkg``
+(``rft_inst_write``, ``rft_spread_write``, ``rft_threshold_write``), so the
+register format is written down once. The owner of the addressed table
+(``rft_recov`` for instruments, ``rft_syst`` for spreads, ``rft_dec`` for
+thresholds) answers with a one-cycle pulse on its bit of ``table_rsp_valid``
+one to three cycles after the request, with the read data or zero for a
+write.
+
+One access is outstanding at a time. The request of the next access is
+registered in the cycle of the answer, and a waiting write goes before a
+waiting read. A write or read is taken onto the port in its last handshake
+cycle, straight from the AXI4-Lite channel, so that its request goes out in
+the next cycle. ``bvalid`` or ``rvalid`` is raised in the cycle of the answer
+itself and held from a register after it. We do not register the answer
+first, because the worst case is a write and a read whose last handshakes
+fall in the same cycle. The write takes the port in cycle 1 and is answered
+by cycle 4, the read goes out in cycle 5 and is answered by cycle 8, which
+is the bound of the interface specification. With a registered response the
+read would come in cycle 9.
+
+Types built in ``rft_top``
+--------------------------
+
+``rft_top`` builds the row, ladder and table types from ``CFG`` and passes
+them to the units by name as type parameters, so a reduced configuration
+shrinks every row, ladder and per-instrument vector in every unit. Each unit
+declares the types that it uses with the same definition as its default, so
+a unit synthesized or proved alone shrinks with its own ``CFG`` too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - type
+     - definition
+     - used by
+   * - ``row_t``
+     - ``rft_level_t [CFG.levels-1:0]``
+     - ``rft_book``, ``rft_recov``, ``rft_syst``
+   * - ``code_row_t``
+     - ``rft_code_t [CFG.levels-1:0]``
+     - ``rft_book``
+   * - ``ladder_t``
+     - ``rft_ladder_level_t [CFG.levels-1:0]``
+     - ``rft_syst``, ``rft_dec``
+   * - ``snap_write_t``
+     - instrument, sequence, and the ``row_t`` bid and ask of a snapshot
+     - ``rft_book``, ``rft_recov``
+   * - ``mirror_rsp_t``
+     - the ``row_t`` bid and ask of a mirror read and the uncorrectable flag
+     - ``rft_book``, ``rft_syst``
+   * - ``tail_t``
+     - ``rft_tail_t`` with ``ladder_t`` ladders
+     - ``rft_syst``, ``rft_dec``
+   * - ``table_req_t``, ``table_rsp_t``
+     - ``rft_table_req_t``, ``rft_table_rsp_t``
+     - ``rft_csr`` and every unit on the table port
+
+The ladder read port keeps its package types (``ladder_req_t`` and
+``ladder_rsp_t``, with ten levels). Per-instrument vectors such as ``stale``
+and ``journal_applied`` are ``[CFG.instruments-1:0]``. The file list
+``rtl/rft_reduced.f`` builds the whole block at ``RFT_CFG_REDUCED`` (16
+instruments, 4 levels, 8 spreads).
 
 Why jobs need no forwarding
 ---------------------------
@@ -746,8 +845,8 @@ sequences and tags keep their widths, so every kind of path of the full size
 is still in the unit. We size a configuration with the flow's synthesis step
 alone. Placement then adds one tie cell per reset flop (for the unused set
 pin), a buffer on every used port and the repair buffers, so the full-size
-``rft_csr`` grew from 97,714 cells after synthesis to 128,135 after
-placement.
+``rft_csr`` of the time it held the tables grew from 97,714 cells after
+synthesis to 128,135 after placement.
 
 .. list-table:: Layout configuration per unit (cells after the flow's synthesis)
    :header-rows: 1
@@ -766,7 +865,7 @@ placement.
      - ``make pnr``
    * - ``rft_csr``
      - 16 instruments, 4 spreads
-     - 29,336 (97,714 at full size)
+     - 29,336 with the tables (9,975 at full size without them, by ``make synth``)
      - ``make pnr-place``
    * - ``rft_dec``
      - full size
@@ -794,13 +893,14 @@ example ``rft_dec`` with 16 spreads keeps its leg prices (16 entries of 192
 bits) in 3,072 flops. These units are run by ``make pnr-place`` only, and of
 them only ``rft_dec`` has been placed so far.
 
-``rft_csr`` is small in logic at 16 instruments and 4 spreads, but it drives
-the whole register block of more than 13,000 output bits at any
-configuration. At full size placement added 12,900 output buffers to it. In
-the reduced netlist 12,324 output bits are constants, each driven by its own
-buffer from one tie net, and the tie fanout repair gives every one of those
-buffers its own tie cell. It is therefore run by ``make pnr-place`` at the
-reduced size and not routed.
+``rft_csr`` used to hold the tables and drive all of them, more than 13,000
+output bits, to every unit, which is why it was given a reduced layout
+configuration. Now that the tables live in the units that read them,
+``make synth`` gives 9,975 cells at full size, against 86,969 for the
+version with the tables. Its worst path before placement (-1,054 ps) runs
+from the read address register of the counter bank, which has about 450
+unbuffered loads at that stage. The table port paths have about 1,000 ps of
+slack. The new RTL has not been placed yet.
 
 Gate-level test
 ~~~~~~~~~~~~~~~

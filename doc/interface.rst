@@ -929,8 +929,12 @@ was sent before the read's address handshake. When a table write and a table
 read wait at the same time, the write goes first. Every table access gets its
 response (``bvalid`` or ``rvalid``) at most 8 cycles after its last
 handshake (the later of the address and data handshakes of a write, the
-address handshake of a read), whatever the traffic on the lines. The other
-registers keep their own timing and do not wait for a table access.
+address handshake of a read), whatever the traffic on the lines. With no other
+table access ahead of it, the response comes two to four cycles after that
+handshake, in the cycle in which the unit that keeps the table answers. The
+other registers keep their own timing and do not wait for a table access. A
+new write address or write data is accepted only once the previous write
+response has been taken.
 
 A job uses the spread definition and the thresholds in force when it starts.
 Every job of an event whose end-of-event message is accepted after a write's
