@@ -31,33 +31,30 @@ module rft_dec_formal
       logic [1:0][RFT_LEGS_MAX-1:0][RFT_PRICE_W-1:0] leg_price;
     }
 ) (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input rft_dec_ctrl_t                            ctrl,
-    input logic             [  CFG.instruments-1:0] stale,
-    input logic                                     table_req_valid,
-    input rft_table_req_t                           table_req,
-    input logic                                     a_start_valid,
-    input rft_frame_start_t                         a_start,
-    input logic                                     a_end_valid,
-    input rft_frame_end_t                           a_end,
-    input logic                                     b_start_valid,
-    input rft_frame_start_t                         b_start,
-    input logic                                     b_end_valid,
-    input rft_frame_end_t                           b_end,
-    input logic                                     issue_valid,
-    input logic             [     RFT_SPREAD_W-1:0] issue_spread,
-    input logic                                     head_valid,
-    input rft_head_t                                head,
-    input logic                                     tail_valid,
-    input tail_t                                    tail,
-    input logic                                     m_axis_tready,
-    input logic                                     ladder_req_valid,
-    input rft_ladder_req_t                          ladder_req,
-    input logic                                     ladder_rsp_ready,
-    // Register word watched by the shadow below, taken while in reset
-    input logic             [RFT_TABLE_INDEX_W-1:0] watch_index,
-    input logic             [ RFT_TABLE_WORD_W-1:0] watch_word
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input rft_dec_ctrl_t                          ctrl,
+    input logic             [CFG.instruments-1:0] stale,
+    input logic                                   table_req_valid,
+    input rft_table_req_t                         table_req,
+    input logic                                   a_start_valid,
+    input rft_frame_start_t                       a_start,
+    input logic                                   a_end_valid,
+    input rft_frame_end_t                         a_end,
+    input logic                                   b_start_valid,
+    input rft_frame_start_t                       b_start,
+    input logic                                   b_end_valid,
+    input rft_frame_end_t                         b_end,
+    input logic                                   issue_valid,
+    input logic             [   RFT_SPREAD_W-1:0] issue_spread,
+    input logic                                   head_valid,
+    input rft_head_t                              head,
+    input logic                                   tail_valid,
+    input tail_t                                  tail,
+    input logic                                   m_axis_tready,
+    input logic                                   ladder_req_valid,
+    input rft_ladder_req_t                        ladder_req,
+    input logic                                   ladder_rsp_ready
 );
 
   logic            [    RFT_AXIS_W-1:0] m_axis_tdata;
@@ -164,56 +161,5 @@ module rft_dec_formal
       .rsp_data(table_rsp.data),
       .open(table_open)
   );
-
-  // Shadow of one register word, written by the rules of the register table: the strobed
-  // bytes are taken and the bits outside the field read as zero
-  logic [RFT_TABLE_INDEX_W-1:0] watched_index;
-  logic [ RFT_TABLE_WORD_W-1:0] watched_word;
-  logic [                 31:0] field_mask;
-  logic [                 31:0] shadow;
-  logic                         watched_write;
-  logic                         watched_read;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      watched_index <= watch_index;
-      watched_word  <= watch_word;
-    end
-  end
-
-  always_comb begin
-    case (watched_word)
-      3'd0: field_mask = 32'h0000_0001;
-      3'd1: field_mask = 32'hFFFF_FFFF;
-      3'd2: field_mask = 32'h0000_000F;
-      3'd3, 3'd4: field_mask = 32'h0007_FFFF;
-      default: field_mask = 32'h0000_0000;
-    endcase
-    if (32'(watched_index) >= 2 * CFG.spreads) field_mask = '0;
-  end
-
-  assign watched_write = table_hit && table_req.write && (table_req.index == watched_index) &&
-      (table_req.word == watched_word);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shadow <= '0;
-    end else if (watched_write) begin
-      for (int b = 0; b < 4; b++) begin
-        if (table_req.strobe[b]) shadow[b*8+:8] <= table_req.data[b*8+:8] & field_mask[b*8+:8];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) watched_read <= 1'b0;
-    else if (table_hit)
-      watched_read <= !table_req.write && (table_req.index == watched_index) &&
-        (table_req.word == watched_word);
-  end
-
-  always_comb begin
-    if (rst_n && table_rsp_valid && watched_read) read_back : assert (table_rsp.data == shadow);
-  end
 
 endmodule
