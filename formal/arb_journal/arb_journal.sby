@@ -15,7 +15,7 @@ order: abc bmc3
 reach: smtbmc yices
 
 [script]
-read_slang -D FORMAL rft_pkg.sv rft_book_pkg.sv rft_ram_1r1w.sv rft_fifo.sv rft_frame_kill.sv rft_arb_queue.sv rft_arb_channels.sv rft_arb.sv rft_book_journal.sv rft_book_journal_scan.sv rft_book_journal_tags.sv rft_arb_chain_check.sv rft_arb_journal_formal.sv
+read_slang -D FORMAL rft_pkg.sv rft_book_pkg.sv rft_ram_1r1w.sv rft_fifo.sv rft_frame_kill.sv rft_arb_queue.sv rft_arb_channels.sv rft_arb.sv rft_book_journal.sv rft_book_journal_scan.sv rft_book_journal_tags.sv rft_book_journal_walk.sv rft_book_journal_bad.sv rft_book_journal_retire.sv rft_arb_chain_check.sv rft_arb_journal_formal.sv
 prep -top rft_arb_journal_formal
 
 [files]
@@ -30,5 +30,8 @@ prep -top rft_arb_journal_formal
 ../../rtl/book/rft_book_journal.sv
 ../../rtl/book/rft_book_journal_scan.sv
 ../../rtl/book/rft_book_journal_tags.sv
+../../rtl/book/rft_book_journal_walk.sv
+../../rtl/book/rft_book_journal_bad.sv
+../../rtl/book/rft_book_journal_retire.sv
 ../arb_order/rft_arb_chain_check.sv
 rft_arb_journal_formal.sv

@@ -1,4 +1,4 @@
-// Journal entry types of the book unit
+// Journal entry and walk types of the book unit
 package rft_book_pkg;
 
   // A held entry is at or below its instrument's kept snapshot sequence and
@@ -17,5 +17,15 @@ package rft_book_pkg;
     rft_journal_kind_e   kind;
     rft_pkg::rft_level_t saved;
   } rft_journal_entry_t;
+
+  // Rollback walk of the journal
+  typedef enum logic [2:0] {
+    WALK_IDLE,
+    WALK_DRAIN,
+    WALK_BACK,
+    WALK_SETTLE,
+    WALK_FORWARD,
+    WALK_FINISH
+  } rft_walk_e;
 
 endpackage

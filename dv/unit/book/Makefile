@@ -18,6 +18,9 @@ RTL := $(RTL_ROOT)/rft_pkg.sv \
        $(RTL_ROOT)/book/rft_book_journal.sv \
        $(RTL_ROOT)/book/rft_book_journal_scan.sv \
        $(RTL_ROOT)/book/rft_book_journal_tags.sv \
+       $(RTL_ROOT)/book/rft_book_journal_walk.sv \
+       $(RTL_ROOT)/book/rft_book_journal_bad.sv \
+       $(RTL_ROOT)/book/rft_book_journal_retire.sv \
        $(RTL_ROOT)/book/rft_book_mirror.sv \
        $(RTL_ROOT)/book/rft_book_errors.sv \
        $(RTL_ROOT)/book/rft_book_tob.sv \

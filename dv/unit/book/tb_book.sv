@@ -1063,7 +1063,7 @@ module tb_book;
         break;
       end
     end
-    if (dut.u_journal.used != 0) fail("journal not empty at the end");
+    if (dut.u_journal.u_walk.used != 0) fail("journal not empty at the end");
     if (journal_applied != '0) fail("journal_applied set with an empty journal");
     if (mirror_expect.size() != 0) fail("mirror responses outstanding");
   endtask
