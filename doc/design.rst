@@ -146,7 +146,11 @@ then dropped. When the kill and the real end meet in one cycle, only the bad
 end goes out. The kill's rollback walks the whole journal, which takes about
 twice ``journal_depth`` cycles while the lines queue up.
 
-Bad ends wait in a FIFO of two per line and are rolled back one at a time.
+Bad ends wait in a FIFO of two per line and are rolled back one at a time,
+in the order of arrival. A queue of line numbers beside the two FIFOs keeps
+that order, with line A's end queued first when both lines end bad in the same
+cycle, and ``oldest_end_first`` in ``rft_book_journal_bad`` checks it against
+the arrival cycles.
 The forward walk drops the entries of every frame that has ended bad by the
 time the prefetch reads them, so a bad end that arrives during a rollback
 also loses its entries inside the running walk. Its own rollback then walks

@@ -387,7 +387,9 @@ A bad frame end on line A or B does the following.
    same range, discards the bad frame's entries and classifies every other
    entry again in order. A shadow of another line is then applied, which is
    how line B's copy takes over when line A's frame is bad. A bad end that
-   arrives while a rollback runs is rolled back after it. The running
+   arrives while a rollback runs is rolled back after it. Waiting bad ends
+   are rolled back in the order in which their verdicts arrived, and line A's
+   goes first only when both lines end bad in the same cycle. The running
    forward walk also discards that frame's entries that it reaches after
    the bad end, and it redoes those it reached before. Its own rollback then
    takes back what is left of the frame.

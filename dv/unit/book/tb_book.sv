@@ -213,6 +213,7 @@ module tb_book;
   int redo_percent = 80;
   bit redo_promote = 0;
   int count_rollback = 0;
+  int rollback_lines[$];
   int scans_done = 0;
   int conversions = 0;
   int redo_count = 0;
@@ -578,6 +579,7 @@ module tb_book;
     // Rollback: the walk that starts now, then its outputs
     if (counts.rollback) begin
       count_rollback++;
+      rollback_lines.push_back(int'(dut.u_journal.walk_line));
       model_rollback(int'(dut.u_journal.walk_line), dut.u_journal.walk_tag);
     end
     rewind_count += int'(rewind_valid);
@@ -1007,6 +1009,7 @@ module tb_book;
     redo_promote = 0;
     rollback_seen = 0;
     count_rollback = 0;
+    rollback_lines.delete();
     redo_count = 0;
     rewind_count = 0;
     touch_count = 0;
@@ -1529,6 +1532,38 @@ module tb_book;
     end_test();
   endtask
 
+  // Bad ends that wait behind a running rollback are rolled back in the order
+  // of arrival, so line B's end goes before line A's that came three cycles later
+  task automatic test_rollback_order();
+    int guard = 0;
+    begin_test("rollback_order");
+    for (int i = 0; i < N; i++) snapshot(i, ladder(BID, 100, 6), ladder(ASK, 120, 6));
+    wait_idle();
+
+    send(make_cls(RFT_OP_CHANGE, 7, BID, 0, 100, 3, RFT_CLS_APPLY, 1));
+    for (int n = 0; n < 12; n++) begin
+      send(make_cls(RFT_OP_CHANGE, n % 4, ASK, 0, 120, 1 + n, RFT_CLS_APPLY, 0));
+      send(make_cls(RFT_OP_CHANGE, 4 + n % 3, BID, 1, 98, 2 + n, RFT_CLS_APPLY, 1));
+    end
+    wait_idle();
+    end_frame(0, 0);
+    while (dut.u_journal.state != WALK_BACK && guard < 200) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (guard >= 200) fail("first rollback never walked back");
+    end_frame(1, 0);
+    wait_cycles(3);
+    end_frame(0, 0);
+    wait_idle();
+    if (rollback_lines.size() != 3 || rollback_lines[0] != 0 || rollback_lines[1] != 1 ||
+        rollback_lines[2] != 0)
+      fail($sformatf("rollbacks on lines %p, expected A, B, A", rollback_lines));
+    check_all_mirrors();
+    check_master();
+    end_test();
+  endtask
+
   // Random traffic on a fixed seed, with the mirrors read every cycle
   task automatic test_random(int seed, int operations);
     int unused;
@@ -1774,6 +1809,7 @@ module tb_book;
     test_journal();
     test_reset_mid_traffic();
     test_rollback();
+    test_rollback_order();
     test_held();
     test_journal_replay();
     test_random(1, 3000);
