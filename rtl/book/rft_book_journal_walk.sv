@@ -2,7 +2,8 @@
 // the entries are read from the head ahead of retirement. A waiting bad end
 // first lets the pipeline drain, then the walk reads back from the newest
 // entry to the frame's oldest apply-class entry for the undo, and forward
-// over the same range for the redo, after which that range is allocated again.
+// over the same range for the redo, which allocates the range again from its
+// start.
 module rft_book_journal_walk
   import rft_pkg::*;
   import rft_book_pkg::*;

@@ -1540,8 +1540,9 @@ module tb_book;
     for (int i = 0; i < N; i++) snapshot(i, ladder(BID, 100, 6), ladder(ASK, 120, 6));
     wait_idle();
 
+    // Thirteen entries, so that the 16-entry journal never fills and ends the frames good
     send(make_cls(RFT_OP_CHANGE, 7, BID, 0, 100, 3, RFT_CLS_APPLY, 1));
-    for (int n = 0; n < 12; n++) begin
+    for (int n = 0; n < 6; n++) begin
       send(make_cls(RFT_OP_CHANGE, n % 4, ASK, 0, 120, 1 + n, RFT_CLS_APPLY, 0));
       send(make_cls(RFT_OP_CHANGE, 4 + n % 3, BID, 1, 98, 2 + n, RFT_CLS_APPLY, 1));
     end
