@@ -516,11 +516,15 @@ that picks its version, validity and tags.
 Book memories
 -------------
 
-Each book copy is two RAMs, one per side, of 256 rows of ten 72-bit level
-words. The master serves the update pipeline and mirror k serves job slot k.
-Slots are the legs in order and then the listed spread, so the calendar build
-has four copies and the ratio build five. Every write goes to every copy in
-the same cycle.
+Each book copy is two RAMs, one per side, with a row per instrument of
+``CFG.levels`` 72-bit level words (256 rows of ten at full size). The row
+types come from ``rft_top`` as type parameters (``row_t``, ``code_row_t``,
+``snap_write_t``, ``mirror_rsp_t``), so a reduced configuration such as 16
+instruments and 4 levels shrinks the RAMs, the pipeline registers and the
+mirror responses together. The master serves the update pipeline and
+mirror k serves job slot k. Slots are the legs in order and then the listed
+spread, so the calendar build has four copies and the ratio build five. Every
+write goes to every copy in the same cycle.
 
 Snapshots and replay
 --------------------
@@ -576,8 +580,8 @@ Kept snapshot sequences
 -----------------------
 
 The book keeps the S of the last snapshot written for each instrument in a
-256-entry RAM with a kept flag per instrument. The RAM is read with the
-master for every apply, and an apply of a valid instrument with a sequence at
+RAM of one entry per instrument, with a kept flag per instrument. The RAM is
+read with the master for every apply, and an apply of a valid instrument with a sequence at
 or below its kept S is journaled as held (``RFT_JOURNAL_HELD``) and leaves the
 book alone. Held entries are rewound by a rollback like applied ones, count as
 applied for the snapshot refusal and go to the replay pool when they retire
@@ -586,6 +590,14 @@ the next instrument and drops its kept flag once C of its channel has passed
 the kept S, so no comparison spans more than 2^31. Note that every apply has a
 sequence at or above C, so keeping S a little longer than needed changes
 nothing.
+
+The sweep finds the channel in the book's own copy of the channel field of
+the instrument table, held in flops in ``rft_book_kept``. The copy resets to
+channel 0 and takes every INSTRUMENT write of the table access port at the
+edge that ends the request, through ``rft_inst_write``, and ignores an index
+at or beyond ``CFG.instruments``. It never answers, because ``rft_recov``
+owns the table. A move to another channel only changes which C the sweep
+compares with from the next pass on.
 
 Replay into the journal
 -----------------------

@@ -2,38 +2,38 @@
 module rft_arb_journal_formal
   import rft_pkg::*;
   import rft_book_pkg::*;
-(
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input rft_regs_t                                   regs,
-    input logic              [                    1:0] start_want,
-    input logic              [                    1:0] msg_want,
-    input rft_msg_t          [                    1:0] msg_body,
-    input logic              [                    1:0] end_want,
-    input logic              [                    1:0] end_good,
-    input rft_journal_kind_e                           apply_kind,
-    input rft_level_t                                  saved,
-    input logic                                        other_op,
-    input logic              [RFT_INSTRUMENTS_MAX-1:0] stale
+#(
+    parameter rft_cfg_t CFG = '{
+        instruments: 4,
+        levels: 3,
+        spreads: 2,
+        channels: 1,
+        legs: 2,
+        ratio_build: 1'b0,
+        book_copies: 4,
+        journal_depth: 4,
+        pool_depth: 4,
+        window_depth: 4,
+        staging_depth: 4,
+        line_queue_depth: 4,
+        decision_queue_depth: 4,
+        tag_width: 3,
+        seq_width: 4
+    }
+) (
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input rft_arb_ctrl_t                           ctrl,
+    input logic              [                1:0] start_want,
+    input logic              [                1:0] msg_want,
+    input rft_msg_t          [                1:0] msg_body,
+    input logic              [                1:0] end_want,
+    input logic              [                1:0] end_good,
+    input rft_journal_kind_e                       apply_kind,
+    input rft_level_t                              saved,
+    input logic                                    other_op,
+    input logic              [CFG.instruments-1:0] stale
 );
-
-  localparam rft_cfg_t CFG = '{
-      instruments: 4,
-      levels: 3,
-      spreads: 2,
-      channels: 1,
-      legs: 2,
-      ratio_build: 1'b0,
-      book_copies: 4,
-      journal_depth: 4,
-      pool_depth: 4,
-      window_depth: 4,
-      staging_depth: 4,
-      line_queue_depth: 4,
-      decision_queue_depth: 4,
-      tag_width: 3,
-      seq_width: 4
-  };
 
   localparam int unsigned TAG_W = CFG.tag_width;
 
@@ -154,7 +154,7 @@ module rft_arb_journal_formal
   ) u_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .regs(regs),
+      .ctrl(ctrl),
       .a_msg_valid(line_msg_valid[RFT_LINE_A]),
       .a_msg(rx_msg[RFT_LINE_A]),
       .a_end_valid(line_end_valid[RFT_LINE_A]),
@@ -234,25 +234,25 @@ module rft_arb_journal_formal
                                RFT_JOURNAL_HELD});
   end
 
-  logic                                pool_push_valid;
-  rft_cls_t                            pool_push;
-  rft_tags_t                           spec_tags;
-  logic      [RFT_INSTRUMENTS_MAX-1:0] journal_applied;
-  logic                                rollback_start;
-  logic                                touch_valid;
-  rft_cls_t                            touch;
+  logic                            pool_push_valid;
+  rft_cls_t                        pool_push;
+  rft_tags_t                       spec_tags;
+  logic      [CFG.instruments-1:0] journal_applied;
+  logic                            rollback_start;
+  logic                            touch_valid;
+  rft_cls_t                        touch;
 
   // Replay into the journal stays idle, since no snapshot arrives
-  logic                                unfail_valid;
-  logic      [         RFT_INST_W-1:0] unfail_instrument;
-  logic                                scan_start;
-  logic                                scan_finish;
-  logic                                scan_done;
-  logic                                convert_valid;
-  rft_msg_t                            convert;
-  logic      [                    1:0] convert_index;
-  logic                                undo_converted_valid;
-  logic      [         RFT_INST_W-1:0] undo_converted_instrument;
+  logic                            unfail_valid;
+  logic      [     RFT_INST_W-1:0] unfail_instrument;
+  logic                            scan_start;
+  logic                            scan_finish;
+  logic                            scan_done;
+  logic                            convert_valid;
+  rft_msg_t                        convert;
+  logic      [                1:0] convert_index;
+  logic                            undo_converted_valid;
+  logic      [     RFT_INST_W-1:0] undo_converted_instrument;
 
   rft_book_journal #(
       .CFG(CFG)

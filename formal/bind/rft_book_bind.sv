@@ -1,6 +1,7 @@
 // Proof properties of the book operations and SECDED, bound into the book pipeline for simulation
 bind rft_book_update rft_book_ops_check #(
-    .CFG(CFG)
+    .CFG  (CFG),
+    .row_t(row_t)
 ) u_ops_check (
     .clk(clk),
     .rst_n(rst_n),
@@ -16,7 +17,8 @@ bind rft_book_update rft_book_ops_check #(
 );
 
 bind rft_book_update rft_book_ops_check #(
-    .CFG(CFG)
+    .CFG  (CFG),
+    .row_t(row_t)
 ) u_ops_forward_check (
     .clk(clk),
     .rst_n(rst_n),

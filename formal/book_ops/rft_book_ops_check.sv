@@ -2,7 +2,8 @@
 module rft_book_ops_check
   import rft_pkg::*;
 #(
-    parameter rft_cfg_t CFG = RFT_CFG_CALENDAR
+    parameter rft_cfg_t CFG = RFT_CFG_CALENDAR,
+    parameter type row_t = rft_level_t[CFG.levels-1:0]
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -11,8 +12,8 @@ module rft_book_ops_check
     input logic                         side,
     input logic       [RFT_LEVEL_W-1:0] level,
     input rft_level_t                   word,
-    input rft_row_t                     row,
-    input rft_row_t                     result,
+    input row_t                         row,
+    input row_t                         result,
     input rft_level_t                   saved,
     input logic                         ok
 );
@@ -25,7 +26,7 @@ module rft_book_ops_check
   endfunction
 
   // Filled levels first, strictly ordered, then empty ones
-  function automatic logic well_formed(input logic side_ask, input rft_row_t levels);
+  function automatic logic well_formed(input logic side_ask, input row_t levels);
     logic formed;
     formed = 1'b1;
     for (int unsigned j = 0; j + 1 < LEVELS; j++) begin
@@ -37,7 +38,7 @@ module rft_book_ops_check
     return formed;
   endfunction
 
-  function automatic logic same_levels(input rft_row_t a, input rft_row_t b);
+  function automatic logic same_levels(input row_t a, input row_t b);
     logic same;
     same = 1'b1;
     for (int unsigned j = 0; j < LEVELS; j++) same = same && (a[j] == b[j]);
@@ -45,12 +46,13 @@ module rft_book_ops_check
   endfunction
 
   // Undo of the operation with the saved word
-  rft_row_t   restored_row;
+  row_t       restored_row;
   rft_level_t unused_restored_saved;
   logic       unused_restored_ok;
 
   rft_book_ops #(
-      .CFG(CFG)
+      .CFG  (CFG),
+      .row_t(row_t)
   ) u_undo (
       .op(op),
       .undo(1'b1),
@@ -67,7 +69,7 @@ module rft_book_ops_check
   int unsigned filled;
   logic        operation;
   logic        in_range;
-  rft_row_t    expected;
+  row_t        expected;
   logic        allowed;
 
   always_comb begin

@@ -8,12 +8,29 @@ module rft_book
   import rft_book_pkg::*;
 #(
     parameter rft_cfg_t CFG = RFT_CFG_CALENDAR,
+    parameter type row_t = rft_level_t[CFG.levels-1:0],
+    parameter type code_row_t = rft_code_t[CFG.levels-1:0],
+    parameter type snap_write_t = struct packed {
+      logic [RFT_INST_W-1:0] instrument;
+      logic [RFT_SEQ_W-1:0]  seq;
+      row_t                  bid;
+      row_t                  ask;
+    },
+    parameter type mirror_rsp_t = struct packed {
+      row_t bid;
+      row_t ask;
+      logic uncorrectable;
+    },
+    parameter type table_req_t = rft_table_req_t,
     localparam int unsigned SLOTS = CFG.legs + 1
 ) (
     input logic                                      clk,
     input logic                                      rst_n,
-    input rft_regs_t                                 regs,
     input rft_channel_state_t [RFT_CHANNELS_MAX-1:0] channel_state,
+
+    // Table writes, for the instrument channel copy
+    input logic       table_req_valid,
+    input table_req_t table_req,
 
     // Classified stream
     input  logic     cls_valid,
@@ -50,32 +67,32 @@ module rft_book
     output rft_tags_t      spec_tags,
 
     // Staleness and recovery
-    input  logic            [RFT_INSTRUMENTS_MAX-1:0] stale,
-    output logic                                      stale_req_valid,
-    output rft_stale_req_t                            stale_req,
-    output logic            [RFT_INSTRUMENTS_MAX-1:0] journal_applied,
-    input  logic                                      snap_write_valid,
-    output logic                                      snap_write_ready,
-    input  rft_snap_write_t                           snap_write,
-    input  logic                                      replay_valid,
-    output logic                                      replay_ready,
-    input  rft_cls_t                                  replay,
-    output logic                                      pool_push_valid,
-    output rft_cls_t                                  pool_push,
-    input  logic                                      pool_closing,
-    input  logic                                      scan_valid,
-    input  logic            [         RFT_INST_W-1:0] scan_instrument,
-    input  logic            [          RFT_SEQ_W-1:0] scan_seq,
-    output logic                                      scan_done,
-    output logic                                      touch_valid,
-    output rft_cls_t                                  touch,
-    output logic                                      unfail_valid,
-    output logic            [         RFT_INST_W-1:0] unfail_instrument,
+    input  logic           [CFG.instruments-1:0] stale,
+    output logic                                 stale_req_valid,
+    output rft_stale_req_t                       stale_req,
+    output logic           [CFG.instruments-1:0] journal_applied,
+    input  logic                                 snap_write_valid,
+    output logic                                 snap_write_ready,
+    input  snap_write_t                          snap_write,
+    input  logic                                 replay_valid,
+    output logic                                 replay_ready,
+    input  rft_cls_t                             replay,
+    output logic                                 pool_push_valid,
+    output rft_cls_t                             pool_push,
+    input  logic                                 pool_closing,
+    input  logic                                 scan_valid,
+    input  logic           [     RFT_INST_W-1:0] scan_instrument,
+    input  logic           [      RFT_SEQ_W-1:0] scan_seq,
+    output logic                                 scan_done,
+    output logic                                 touch_valid,
+    output rft_cls_t                             touch,
+    output logic                                 unfail_valid,
+    output logic           [     RFT_INST_W-1:0] unfail_instrument,
 
     // Job reads of the mirrors
-    input  logic            [SLOTS-1:0]                 mirror_read,
-    input  logic            [SLOTS-1:0][RFT_INST_W-1:0] mirror_instrument,
-    output rft_mirror_rsp_t [SLOTS-1:0]                 mirror_rsp,
+    input  logic        [SLOTS-1:0]                 mirror_read,
+    input  logic        [SLOTS-1:0][RFT_INST_W-1:0] mirror_instrument,
+    output mirror_rsp_t [SLOTS-1:0]                 mirror_rsp,
 
     // Top of book
     input  logic                        tob_req_valid,
@@ -117,10 +134,10 @@ module rft_book
   logic               [    INST_ADDR_W-1:0]                  master_read_addr;
   logic               [                1:0]                  master_write;
   logic               [    INST_ADDR_W-1:0]                  master_write_addr;
-  rft_code_row_t      [                1:0]                  write_code;
+  code_row_t          [                1:0]                  write_code;
   logic               [         COPIES-1:0]                  copy_read;
   logic               [         COPIES-1:0][INST_ADDR_W-1:0] copy_read_addr;
-  rft_code_row_t      [         COPIES-1:0][            1:0] copy_code;
+  code_row_t          [         COPIES-1:0][            1:0] copy_code;
 
   always_comb begin
     copy_read = '0;
@@ -137,7 +154,8 @@ module rft_book
 
   for (genvar c = 0; c < COPIES; c++) begin : g_copy
     rft_book_copy #(
-        .CFG(CFG)
+        .CFG(CFG),
+        .code_row_t(code_row_t)
     ) u_copy (
         .clk(clk),
         .write_bid(master_write[RFT_SIDE_BID]),
@@ -166,13 +184,18 @@ module rft_book
   logic                                     converted_applied;
 
   rft_book_update #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .row_t(row_t),
+      .code_row_t(code_row_t),
+      .snap_write_t(snap_write_t),
+      .table_req_t(table_req_t)
   ) u_update (
       .clk(clk),
       .rst_n(rst_n),
-      .regs(regs),
       .channel_state(channel_state),
       .stale(stale),
+      .table_req_valid(table_req_valid),
+      .table_req(table_req),
       .cls_valid(cls_valid),
       .cls_ready(cls_ready),
       .cls(cls),
@@ -224,7 +247,10 @@ module rft_book
 
   logic                  kill_full;
   logic                  undo_converted_valid;
+  // The upper id bits are unused when CFG has fewer than 256 instruments
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [RFT_INST_W-1:0] undo_converted_instrument;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   rft_book_journal #(
       .CFG(CFG)
@@ -313,7 +339,10 @@ module rft_book
   for (genvar k = 0; k < SLOTS; k++) begin : g_mirror
     rft_book_mirror #(
         .CFG(CFG),
-        .HAS_COPY(k + 1 < COPIES)
+        .HAS_COPY(k + 1 < COPIES),
+        .row_t(row_t),
+        .code_row_t(code_row_t),
+        .mirror_rsp_t(mirror_rsp_t)
     ) u_mirror (
         .clk(clk),
         .rst_n(rst_n),

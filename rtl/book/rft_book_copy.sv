@@ -3,24 +3,22 @@ module rft_book_copy
   import rft_pkg::*;
 #(
     parameter rft_cfg_t CFG = RFT_CFG_CALENDAR,
+    parameter type code_row_t = rft_code_t[CFG.levels-1:0],
     localparam int unsigned ADDR_W = rft_clog2(CFG.instruments)
 ) (
-    input  logic                       clk,
-    input  logic                       write_bid,
-    input  logic                       write_ask,
-    input  logic          [ADDR_W-1:0] write_addr,
-    input  rft_code_row_t              write_bid_code,
-    input  rft_code_row_t              write_ask_code,
-    input  logic                       read_enable,
-    input  logic          [ADDR_W-1:0] read_addr,
-    output rft_code_row_t              read_bid_code,
-    output rft_code_row_t              read_ask_code
+    input  logic                   clk,
+    input  logic                   write_bid,
+    input  logic                   write_ask,
+    input  logic      [ADDR_W-1:0] write_addr,
+    input  code_row_t              write_bid_code,
+    input  code_row_t              write_ask_code,
+    input  logic                   read_enable,
+    input  logic      [ADDR_W-1:0] read_addr,
+    output code_row_t              read_bid_code,
+    output code_row_t              read_ask_code
 );
 
-  localparam int unsigned WIDTH = CFG.levels * RFT_CODE_W;
-
-  logic [WIDTH-1:0] bid_data;
-  logic [WIDTH-1:0] ask_data;
+  localparam int unsigned WIDTH = $bits(code_row_t);
 
   rft_ram_1r1w #(
       .DEPTH(CFG.instruments),
@@ -29,10 +27,10 @@ module rft_book_copy
       .clk(clk),
       .write_enable(write_bid),
       .write_addr(write_addr),
-      .write_data(write_bid_code[CFG.levels-1:0]),
+      .write_data(write_bid_code),
       .read_enable(read_enable),
       .read_addr(read_addr),
-      .read_data(bid_data)
+      .read_data(read_bid_code)
   );
 
   rft_ram_1r1w #(
@@ -42,17 +40,10 @@ module rft_book_copy
       .clk(clk),
       .write_enable(write_ask),
       .write_addr(write_addr),
-      .write_data(write_ask_code[CFG.levels-1:0]),
+      .write_data(write_ask_code),
       .read_enable(read_enable),
       .read_addr(read_addr),
-      .read_data(ask_data)
+      .read_data(read_ask_code)
   );
-
-  always_comb begin
-    read_bid_code = '0;
-    read_ask_code = '0;
-    read_bid_code[CFG.levels-1:0] = bid_data;
-    read_ask_code[CFG.levels-1:0] = ask_data;
-  end
 
 endmodule

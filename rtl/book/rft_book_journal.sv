@@ -56,15 +56,15 @@ module rft_book_journal
     input rft_frame_end_t b_end,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input logic [RFT_INSTRUMENTS_MAX-1:0] stale,
+    input logic [CFG.instruments-1:0] stale,
 
     // Retirement
-    output logic                                     retire_valid,
-    output rft_seq_event_t                           retire,
-    output logic                                     pool_push_valid,
-    output rft_cls_t                                 pool_push,
-    output rft_tags_t                                spec_tags,
-    output logic           [RFT_INSTRUMENTS_MAX-1:0] journal_applied,
+    output logic                                 retire_valid,
+    output rft_seq_event_t                       retire,
+    output logic                                 pool_push_valid,
+    output rft_cls_t                             pool_push,
+    output rft_tags_t                            spec_tags,
+    output logic           [CFG.instruments-1:0] journal_applied,
 
     // Rollback
     input  logic                                cls_pending,

@@ -73,23 +73,23 @@ module rft_book_journal_retire
     input logic                  converted_applied,
     input logic [RFT_INST_W-1:0] converted_instrument,
 
-    input logic [RFT_INSTRUMENTS_MAX-1:0] stale,
+    input logic [CFG.instruments-1:0] stale,
 
     // Outputs
-    output logic                                     retire_valid,
-    output rft_seq_event_t                           retire,
-    output logic                                     pool_push_valid,
-    output rft_cls_t                                 pool_push,
-    output logic                                     rewind_valid,
-    output rft_seq_event_t                           rewind,
-    output logic                                     touch_valid,
-    output rft_cls_t                                 touch,
-    output logic                                     unfail_valid,
-    output logic           [         RFT_INST_W-1:0] unfail_instrument,
-    output logic                                     undo_converted_valid,
-    output logic           [         RFT_INST_W-1:0] undo_converted_instrument,
-    output rft_tags_t                                spec_tags,
-    output logic           [RFT_INSTRUMENTS_MAX-1:0] journal_applied
+    output logic                                 retire_valid,
+    output rft_seq_event_t                       retire,
+    output logic                                 pool_push_valid,
+    output rft_cls_t                             pool_push,
+    output logic                                 rewind_valid,
+    output rft_seq_event_t                       rewind,
+    output logic                                 touch_valid,
+    output rft_cls_t                             touch,
+    output logic                                 unfail_valid,
+    output logic           [     RFT_INST_W-1:0] unfail_instrument,
+    output logic                                 undo_converted_valid,
+    output logic           [     RFT_INST_W-1:0] undo_converted_instrument,
+    output rft_tags_t                            spec_tags,
+    output logic           [CFG.instruments-1:0] journal_applied
 );
 
   localparam int unsigned DEPTH = CFG.journal_depth;

@@ -2,21 +2,26 @@
 // instrument, and a later apply at or below that S is held. The sequence RAM
 // is read for every entering apply, and in the other cycles by a sweep that
 // drops a kept S once C has passed it, so that no comparison ever spans more
-// than 2^31.
+// than 2^31. The sweep takes each instrument's channel from our own copy of
+// the instrument table, written from the table access port.
 module rft_book_kept
   import rft_pkg::*;
 #(
     parameter rft_cfg_t CFG = RFT_CFG_CALENDAR,
+    parameter type table_req_t = rft_table_req_t,
     localparam int unsigned INST_ADDR_W = rft_clog2(CFG.instruments)
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Only the instrument channels are read here
+    // Only the commit points are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input rft_regs_t                                 regs,
     input rft_channel_state_t [RFT_CHANNELS_MAX-1:0] channel_state,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // Instrument table writes, for the channel copy
+    input logic       table_req_valid,
+    input table_req_t table_req,
 
     input logic                   apply_valid,
     input logic [INST_ADDR_W-1:0] apply_instrument,
@@ -46,6 +51,32 @@ module rft_book_kept
   logic                     sweep_clear;
 
   assign read_addr = apply_valid ? apply_instrument : sweep_index;
+
+  // Channel copy of the instrument table
+  // An index at or beyond the instrument count is ignored, as in the owner.
+  logic            [RFT_CHANNEL_W-1:0] inst_channel[INSTRUMENTS];
+  logic                                table_write;
+  // Only the channel of the written entry is kept here
+  /* verilator lint_off UNUSEDSIGNAL */
+  rft_inst_entry_t                     table_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign table_write = table_req_valid && table_req.write &&
+      (table_req.target == RFT_TABLE_INSTRUMENT) && (table_req.word == '0) &&
+      (32'(table_req.index) < INSTRUMENTS);
+  assign table_entry = rft_inst_write(
+      '{enable: 1'b0, channel: inst_channel[table_req.index[INST_ADDR_W-1:0]]},
+      table_req.data,
+      table_req.strobe
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < INSTRUMENTS; i++) inst_channel[i] <= '0;
+    end else if (table_write) begin
+      inst_channel[table_req.index[INST_ADDR_W-1:0]] <= table_entry.channel;
+    end
+  end
 
   rft_ram_1r1w #(
       .DEPTH(INSTRUMENTS),
@@ -92,7 +123,7 @@ module rft_book_kept
   // RAM read, to keep the table search off the compare with C.
   always_ff @(posedge clk) begin
     s1_seq <= apply_seq;
-    s1_sweep_channel <= regs.inst_channel[RFT_INST_W'(sweep_index)];
+    s1_sweep_channel <= inst_channel[sweep_index];
   end
 
 endmodule

@@ -4,17 +4,24 @@ module rft_book_mirror
 #(
     parameter rft_cfg_t CFG = RFT_CFG_CALENDAR,
     parameter bit HAS_COPY = 1'b1,
+    parameter type row_t = rft_level_t[CFG.levels-1:0],
+    parameter type code_row_t = rft_code_t[CFG.levels-1:0],
+    parameter type mirror_rsp_t = struct packed {
+      row_t bid;
+      row_t ask;
+      logic uncorrectable;
+    },
     localparam int unsigned INST_ADDR_W = rft_clog2(CFG.instruments)
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic                                    read,
-    input logic          [        INST_ADDR_W-1:0] instrument,
-    input rft_code_row_t [                    1:0] code,
-    input logic          [RFT_INSTRUMENTS_MAX-1:0] stale,
+    input logic                            read,
+    input logic      [    INST_ADDR_W-1:0] instrument,
+    input code_row_t [                1:0] code,
+    input logic      [CFG.instruments-1:0] stale,
 
-    output rft_mirror_rsp_t rsp,
+    output mirror_rsp_t rsp,
 
     // Error events, one cycle after the response
     output logic                   stale_event,
@@ -23,12 +30,12 @@ module rft_book_mirror
     output logic [INST_ADDR_W-1:0] event_instrument
 );
 
-  logic                       pending;
-  logic     [INST_ADDR_W-1:0] pending_instrument;
-  rft_row_t [            1:0] row;
-  logic     [            1:0] corrected;
-  logic     [            1:0] uncorrectable;
-  logic                       checked;
+  logic                   pending;
+  logic [INST_ADDR_W-1:0] pending_instrument;
+  row_t [            1:0] row;
+  logic [            1:0] corrected;
+  logic [            1:0] uncorrectable;
+  logic                   checked;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) pending <= 1'b0;
@@ -42,7 +49,9 @@ module rft_book_mirror
   if (HAS_COPY) begin : g_copy
     for (genvar side = 0; side < 2; side++) begin : g_side
       rft_book_row_dec #(
-          .CFG(CFG)
+          .CFG(CFG),
+          .row_t(row_t),
+          .code_row_t(code_row_t)
       ) u_dec (
           .code(code[side]),
           .row(row[side]),
@@ -58,7 +67,7 @@ module rft_book_mirror
   end
 
   // Errors of a stale instrument are ignored
-  assign checked = pending && !stale[RFT_INST_W'(pending_instrument)];
+  assign checked = pending && !stale[pending_instrument];
 
   always_ff @(posedge clk) begin
     rsp.bid <= row[RFT_SIDE_BID];

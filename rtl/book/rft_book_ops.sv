@@ -4,15 +4,16 @@
 module rft_book_ops
   import rft_pkg::*;
 #(
-    parameter rft_cfg_t CFG = RFT_CFG_CALENDAR
+    parameter rft_cfg_t CFG = RFT_CFG_CALENDAR,
+    parameter type row_t = rft_level_t[CFG.levels-1:0]
 ) (
     input  rft_op_e                      op,
     input  logic                         undo,
     input  logic                         side,
     input  logic       [RFT_LEVEL_W-1:0] level,
     input  rft_level_t                   word,
-    input  rft_row_t                     row,
-    output rft_row_t                     result,
+    input  row_t                         row,
+    output row_t                         result,
     output rft_level_t                   saved,
     output logic                         ok
 );

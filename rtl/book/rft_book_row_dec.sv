@@ -2,30 +2,26 @@
 module rft_book_row_dec
   import rft_pkg::*;
 #(
-    parameter rft_cfg_t CFG = RFT_CFG_CALENDAR
+    parameter rft_cfg_t CFG = RFT_CFG_CALENDAR,
+    parameter type row_t = rft_level_t[CFG.levels-1:0],
+    parameter type code_row_t = rft_code_t[CFG.levels-1:0]
 ) (
-    input  rft_code_row_t code,
-    output rft_row_t      row,
-    output logic          corrected,
-    output logic          uncorrectable
+    input  code_row_t code,
+    output row_t      row,
+    output logic      corrected,
+    output logic      uncorrectable
 );
 
-  logic [RFT_LEVELS_MAX-1:0] level_corrected;
-  logic [RFT_LEVELS_MAX-1:0] level_uncorrectable;
+  logic [CFG.levels-1:0] level_corrected;
+  logic [CFG.levels-1:0] level_uncorrectable;
 
-  for (genvar i = 0; i < RFT_LEVELS_MAX; i++) begin : g_level
-    if (i < CFG.levels) begin : g_used
-      rft_secded_dec u_dec (
-          .code(code[i]),
-          .data(row[i]),
-          .corrected(level_corrected[i]),
-          .uncorrectable(level_uncorrectable[i])
-      );
-    end else begin : g_unused
-      assign row[i] = '0;
-      assign level_corrected[i] = 1'b0;
-      assign level_uncorrectable[i] = 1'b0;
-    end
+  for (genvar i = 0; i < CFG.levels; i++) begin : g_level
+    rft_secded_dec u_dec (
+        .code(code[i]),
+        .data(row[i]),
+        .corrected(level_corrected[i]),
+        .uncorrectable(level_uncorrectable[i])
+    );
   end
 
   assign corrected = |level_corrected;

@@ -15,7 +15,10 @@ module rft_book_tob
     input rft_code_t                   write_ask_code,
 
     input  logic                        req_valid,
+    // The upper id bits are unused when CFG has fewer than 256 instruments
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic       [RFT_INST_W-1:0] req_instrument,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                        req_side,
     output logic                        rsp_valid,
     output rft_level_t                  rsp

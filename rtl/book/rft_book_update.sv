@@ -8,20 +8,30 @@ module rft_book_update
   import rft_book_pkg::*;
 #(
     parameter rft_cfg_t CFG = RFT_CFG_CALENDAR,
+    parameter type row_t = rft_level_t[CFG.levels-1:0],
+    parameter type code_row_t = rft_code_t[CFG.levels-1:0],
+    parameter type snap_write_t = struct packed {
+      logic [RFT_INST_W-1:0] instrument;
+      logic [RFT_SEQ_W-1:0]  seq;
+      row_t                  bid;
+      row_t                  ask;
+    },
+    parameter type table_req_t = rft_table_req_t,
     localparam int unsigned INST_ADDR_W = rft_clog2(CFG.instruments),
     localparam int unsigned JOURNAL_INDEX_W = rft_clog2(CFG.journal_depth)
 ) (
-    input logic                                         clk,
+    input logic                                      clk,
     // The assertions' disable iff also samples the reset
     /* verilator lint_off SYNCASYNCNET */
-    input logic                                         rst_n,
+    input logic                                      rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    // Only the instrument channels and the commit points are read here
+    // Only the commit points are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input rft_regs_t                                    regs,
-    input rft_channel_state_t [   RFT_CHANNELS_MAX-1:0] channel_state,
+    input rft_channel_state_t [RFT_CHANNELS_MAX-1:0] channel_state,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic               [RFT_INSTRUMENTS_MAX-1:0] stale,
+    input logic               [ CFG.instruments-1:0] stale,
+    input logic                                      table_req_valid,
+    input table_req_t                                table_req,
 
     // Sources
     input  logic                                     cls_valid,
@@ -30,7 +40,7 @@ module rft_book_update
     output logic                                     take_journal,
     input  logic                                     snap_write_valid,
     output logic                                     snap_write_ready,
-    input  rft_snap_write_t                          snap_write,
+    input  snap_write_t                              snap_write,
     input  logic                                     replay_valid,
     output logic                                     replay_ready,
     input  rft_cls_t                                 replay,
@@ -62,12 +72,12 @@ module rft_book_update
     output logic                  scan_pipe_busy,
 
     // Master read and the write of every copy
-    output logic                            master_read,
-    output logic          [INST_ADDR_W-1:0] master_read_addr,
-    input  rft_code_row_t [            1:0] master_code,
-    output logic          [            1:0] write,
-    output logic          [INST_ADDR_W-1:0] write_addr,
-    output rft_code_row_t [            1:0] write_code,
+    output logic                        master_read,
+    output logic      [INST_ADDR_W-1:0] master_read_addr,
+    input  code_row_t [            1:0] master_code,
+    output logic      [            1:0] write,
+    output logic      [INST_ADDR_W-1:0] write_addr,
+    output code_row_t [            1:0] write_code,
 
     // Journal writes and replay conversions
     output logic                                     journal_write_valid,
@@ -105,19 +115,10 @@ module rft_book_update
     rft_level_t                 word;
   } stage_op_t;
 
-  // Levels past CFG.levels are held at zero in every row register, so that
-  // synthesis drops them in a reduced configuration.
-  function automatic rft_row_t used_levels(input rft_row_t row);
-    rft_row_t used;
-    used = '0;
-    for (int unsigned j = 0; j < CFG.levels; j++) used[j] = row[j];
-    return used;
-  endfunction
-
   // A row write in flight or just done, both sides
   typedef struct packed {
     logic [INST_ADDR_W-1:0] instrument;
-    rft_row_t [1:0]         row;
+    row_t [1:0]             row;
   } row_write_t;
 
   // ---------------------------------------------------------------------
@@ -134,7 +135,7 @@ module rft_book_update
   stage_op_t       entry;
   stage_op_t       s1_op;
   stage_op_t       s2_op;
-  rft_row_t  [1:0] snap_hold;
+  row_t      [1:0] snap_hold;
   // The sequence and the end-of-event flag of a replayed message are not needed
   /* verilator lint_off UNUSEDSIGNAL */
   rft_msg_t        replay_msg;
@@ -159,7 +160,7 @@ module rft_book_update
   // the cycle in which the journal scan finishes, so that no live apply
   // entering meanwhile is buffered behind the replay
   function automatic logic stale_at_entry(input logic [INST_ADDR_W-1:0] instrument);
-    return stale[RFT_INST_W'(instrument)] && !((scan_finish || scan_done) &&
+    return stale[instrument] && !((scan_finish || scan_done) &&
                                   scan_instrument[INST_ADDR_W-1:0] == instrument);
   endfunction
   assign take_scrub = scrub_any && !take_apply && !take_replay && !take_snap && !rollback_active;
@@ -209,7 +210,7 @@ module rft_book_update
     end else if (take_scrub) begin
       entry_kind = OP_SCRUB;
       entry.instrument = scrub_pick;
-      entry.stale = stale[RFT_INST_W'(scrub_pick)];
+      entry.stale = stale[scrub_pick];
     end
   end
 
@@ -222,13 +223,15 @@ module rft_book_update
 
   logic           s1_journal;
   rft_cls_t       s1_cls;
-  rft_row_t [1:0] s1_row;
+  row_t     [1:0] s1_row;
   logic     [1:0] s1_corrected;
   logic     [1:0] s1_uncorrectable;
 
   for (genvar side = 0; side < 2; side++) begin : g_master_dec
     rft_book_row_dec #(
-        .CFG(CFG)
+        .CFG(CFG),
+        .row_t(row_t),
+        .code_row_t(code_row_t)
     ) u_dec (
         .code(master_code[side]),
         .row(s1_row[side]),
@@ -251,12 +254,14 @@ module rft_book_update
   logic s2_held;
 
   rft_book_kept #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .table_req_t(table_req_t)
   ) u_kept (
       .clk(clk),
       .rst_n(rst_n),
-      .regs(regs),
       .channel_state(channel_state),
+      .table_req_valid(table_req_valid),
+      .table_req(table_req),
       .apply_valid(take_apply),
       .apply_instrument(entry.instrument),
       .apply_seq(cls.msg.seq),
@@ -270,8 +275,8 @@ module rft_book_update
     s1_op  <= entry;
     s1_cls <= cls;
     if (take_snap) begin
-      snap_hold[RFT_SIDE_BID] <= used_levels(snap_write.bid);
-      snap_hold[RFT_SIDE_ASK] <= used_levels(snap_write.ask);
+      snap_hold[RFT_SIDE_BID] <= snap_write.bid;
+      snap_hold[RFT_SIDE_ASK] <= snap_write.ask;
     end
   end
 
@@ -280,7 +285,7 @@ module rft_book_update
 
   logic             s2_journal;
   rft_cls_t         s2_cls;
-  rft_row_t   [1:0] s2_base_row;
+  row_t       [1:0] s2_base_row;
   logic       [1:0] s2_base_forwarded;
   logic       [1:0] s2_corrected;
   logic       [1:0] s2_uncorrectable;
@@ -328,10 +333,10 @@ module rft_book_update
   end
 
   // Youngest write wins
-  rft_row_t [1:0] current_row;
-  logic     [1:0] forward_stage3;
-  logic     [1:0] corrected;
-  logic     [1:0] uncorrectable;
+  row_t [1:0] current_row;
+  logic [1:0] forward_stage3;
+  logic [1:0] corrected;
+  logic [1:0] uncorrectable;
 
   always_comb begin
     for (int unsigned side = 0; side < 2; side++) begin
@@ -348,15 +353,16 @@ module rft_book_update
   // and the write enable of stage 3 picks the outcome. This keeps the select
   // of the row out of the integrity check, which closes the loop from one
   // operation to the next on the same row within one cycle.
-  rft_row_t   [1:0] candidate_result;
+  row_t       [1:0] candidate_result;
   rft_level_t [1:0] candidate_saved;
   logic       [1:0] candidate_ok;
-  rft_row_t         op_result;
+  row_t             op_result;
   rft_level_t       op_saved;
   logic             op_ok;
 
   rft_book_ops #(
-      .CFG(CFG)
+      .CFG  (CFG),
+      .row_t(row_t)
   ) u_ops (
       .op(s2_op.op),
       .undo(s2_kind == OP_UNDO),
@@ -370,7 +376,8 @@ module rft_book_update
   );
 
   rft_book_ops #(
-      .CFG(CFG)
+      .CFG  (CFG),
+      .row_t(row_t)
   ) u_ops_forward (
       .op(s2_op.op),
       .undo(s2_kind == OP_UNDO),
@@ -428,8 +435,6 @@ module rft_book_update
     else if (s2_kind == OP_APPLY || s2_kind == OP_REPLAY || s2_kind == OP_UNDO) begin
       s2_write.row[s2_op.side] = op_result;
     end
-    for (int unsigned side = 0; side < 2; side++)
-    s2_write.row[side] = used_levels(s2_write.row[side]);
   end
 
   always_comb begin
@@ -561,7 +566,9 @@ module rft_book_update
 
   for (genvar side = 0; side < 2; side++) begin : g_enc
     rft_book_row_enc #(
-        .CFG(CFG)
+        .CFG(CFG),
+        .row_t(row_t),
+        .code_row_t(code_row_t)
     ) u_enc (
         .row (s3_write.row[side]),
         .code(write_code[side])

@@ -28,12 +28,28 @@ module tb_book;
   localparam int BID = 0;
   localparam int ASK = 1;
 
+  // Row types as the top builds them from CFG
+  typedef rft_level_t [CFG.levels-1:0] row_t;
+  typedef struct packed {
+    logic [RFT_INST_W-1:0] instrument;
+    logic [RFT_SEQ_W-1:0]  seq;
+    row_t                  bid;
+    row_t                  ask;
+  } snap_write_t;
+  typedef struct packed {
+    row_t bid;
+    row_t ask;
+    logic uncorrectable;
+  } mirror_rsp_t;
+
   // ---------------------------------------------------------------------
   // DUT
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  rft_regs_t regs = '0;
+  rft_channel_state_t [RFT_CHANNELS_MAX-1:0] channel_state = '0;
+  logic table_req_valid = 1'b0;
+  rft_table_req_t table_req = '0;
   logic cls_valid = 1'b0;
   logic cls_ready;
   rft_cls_t cls = '0;
@@ -50,13 +66,13 @@ module tb_book;
   rft_cls_t redo;
   logic rollback_active;
   rft_tags_t spec_tags;
-  logic [RFT_INSTRUMENTS_MAX-1:0] stale = '0;
+  logic [N-1:0] stale = '0;
   logic stale_req_valid;
   rft_stale_req_t stale_req;
-  logic [RFT_INSTRUMENTS_MAX-1:0] journal_applied;
+  logic [N-1:0] journal_applied;
   logic snap_write_valid = 1'b0;
   logic snap_write_ready;
-  rft_snap_write_t snap_write = '0;
+  snap_write_t snap_write = '0;
   logic replay_valid = 1'b0;
   logic replay_ready;
   rft_cls_t replay = '0;
@@ -72,7 +88,7 @@ module tb_book;
   logic scan_done;
   logic [SLOTS-1:0] mirror_read = '0;
   logic [SLOTS-1:0][RFT_INST_W-1:0] mirror_instrument = '0;
-  rft_mirror_rsp_t [SLOTS-1:0] mirror_rsp;
+  mirror_rsp_t [SLOTS-1:0] mirror_rsp;
   logic tob_req_valid = 1'b0;
   logic [RFT_INST_W-1:0] tob_req_instrument = '0;
   logic tob_req_side = 1'b0;
@@ -83,12 +99,16 @@ module tb_book;
   always #5 clk = ~clk;
 
   rft_book #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .row_t(row_t),
+      .snap_write_t(snap_write_t),
+      .mirror_rsp_t(mirror_rsp_t)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
-      .regs(regs),
-      .channel_state('0),
+      .channel_state(channel_state),
+      .table_req_valid(table_req_valid),
+      .table_req(table_req),
       .cls_valid(cls_valid),
       .cls_ready(cls_ready),
       .cls(cls),
@@ -151,9 +171,9 @@ module tb_book;
   // Behavioural model
 
   // Book as the operations have been applied in entry order
-  rft_row_t book[N][2];
+  row_t book[N][2];
   // Book as a read sampled in the current cycle sees it
-  rft_row_t visible[N][2];
+  row_t visible[N][2];
   // Snapshot sequences kept per instrument
   bit kept[N];
   bit [31:0] kept_seq[N];
@@ -164,21 +184,21 @@ module tb_book;
     longint   cycle;
     int       instrument;
     bit [1:0] write;
-    rft_row_t bid;
-    rft_row_t ask;
+    row_t bid;
+    row_t ask;
   } pending_write_t;
   pending_write_t pending[$];
 
   typedef struct {
     rft_cls_t          entry;
     rft_journal_kind_e kind;
-    rft_row_t          row_before;
+    row_t          row_before;
     bit                converted;
   } journal_item_t;
   journal_item_t journal[$];
 
   longint cycle = 0;
-  logic [RFT_INSTRUMENTS_MAX-1:0] stale_seen = '0;
+  logic [N-1:0] stale_seen = '0;
   int errors = 0;
   string test_name;
   string first_error;
@@ -246,14 +266,14 @@ module tb_book;
     return 0;
   endfunction
 
-  function automatic int filled(rft_row_t row);
+  function automatic int filled(row_t row);
     int n = 0;
     for (int j = 0; j < L; j++) if (row[j].quantity != 0) n++;
     return n;
   endfunction
 
   // Operation table of the specification, on a list of the non-empty levels
-  function automatic bit model_operation(ref rft_row_t row, input rft_op_e op, input bit side,
+  function automatic bit model_operation(ref row_t row, input rft_op_e op, input bit side,
                                          input int k, input rft_level_t word,
                                          output rft_level_t saved);
     rft_level_t levels[$];
@@ -319,7 +339,7 @@ module tb_book;
     int i = int'(msg.instrument);
     int s = int'(msg.side);
     rft_level_t saved;
-    rft_row_t row;
+    row_t row;
     bit is_stale = stale[i] && !is_replay;
     int worst;
     if (is_stale) return RFT_JOURNAL_BUFFERED;
@@ -401,15 +421,15 @@ module tb_book;
   } cls_item_t;
   cls_item_t cls_queue[$];
   rft_cls_t replay_queue[$];
-  rft_snap_write_t snap_queue[$];
+  snap_write_t snap_queue[$];
   rft_frame_end_t end_queue[2][$];
 
   typedef struct {
     longint   due;
     int       slot;
     int       instrument;
-    rft_row_t bid;
-    rft_row_t ask;
+    row_t bid;
+    row_t ask;
     bit       uncorrectable;
     bit       check_rows;
   } mirror_expect_t;
@@ -549,7 +569,7 @@ module tb_book;
       scans_done++;
       foreach (journal[j]) begin
         rft_level_t saved;
-        rft_row_t row;
+        row_t row;
         if (journal[j].kind != RFT_JOURNAL_BUFFERED || int'(journal[j].entry.msg.instrument) != i ||
             !rft_seq_lt(scan_seq, journal[j].entry.msg.seq, 32))
           continue;
@@ -887,8 +907,8 @@ module tb_book;
     frame_bad[line][open_tag[line]] = 0;
   endtask
 
-  task automatic snapshot(int instrument, rft_row_t bid, rft_row_t ask, int seq = 0);
-    rft_snap_write_t s;
+  task automatic snapshot(int instrument, row_t bid, row_t ask, int seq = 0);
+    snap_write_t s;
     s = '0;
     s.instrument = RFT_INST_W'(instrument);
     s.seq = 32'(seq);
@@ -898,8 +918,8 @@ module tb_book;
   endtask
 
   // A full ordered side starting at base, best first
-  function automatic rft_row_t ladder(int side, int base, int count, int step = 2);
-    rft_row_t row = '0;
+  function automatic row_t ladder(int side, int base, int count, int step = 2);
+    row_t row = '0;
     for (int j = 0; j < count && j < L; j++) begin
       row[j] = level_word(side == BID ? base - step * j : base + step * j, 10 + j);
     end
@@ -908,13 +928,13 @@ module tb_book;
 
   // Instruments with an applied or failed entry in the journal
   task automatic check_journal_applied();
-    logic [RFT_INSTRUMENTS_MAX-1:0] expected = '0;
+    logic [N-1:0] expected = '0;
     foreach (journal[j]) begin
       if (journal[j].kind inside {RFT_JOURNAL_APPLIED, RFT_JOURNAL_FAILED, RFT_JOURNAL_HELD})
         expected[journal[j].entry.msg.instrument[RFT_INST_W-1:0]] = 1'b1;
     end
     if (journal_applied !== expected)
-      fail($sformatf("journal_applied %h, expected %h", journal_applied[N-1:0], expected[N-1:0]));
+      fail($sformatf("journal_applied %h, expected %h", journal_applied, expected));
   endtask
 
   task automatic check_all_mirrors();
@@ -1118,8 +1138,8 @@ module tb_book;
     for (int s = 0; s < 2; s++) begin
       int sign = (s == BID) ? -1 : 1;
       int i = s;
-      rft_row_t full_bid = ladder(BID, 100, L, 4);
-      rft_row_t full_ask = ladder(ASK, 100, L, 4);
+      row_t full_bid = ladder(BID, 100, L, 4);
+      row_t full_ask = ladder(ASK, 100, L, 4);
       // Full side: an add at every level loses the last level
       for (int k = 0; k < L; k++) begin
         snapshot(i, full_bid, full_ask);
@@ -1589,7 +1609,7 @@ module tb_book;
       while (cls_queue.size() > 6) @(negedge clk);
       if (choice < 66) begin
         // Mostly legal operations, built from the current book
-        rft_row_t row = book[i][s];
+        row_t row = book[i][s];
         int count = filled(row);
         int sign = (s == BID) ? -1 : 1;
         int r = $urandom_range(0, 2);
@@ -1706,6 +1726,51 @@ module tb_book;
     end_test();
   endtask
 
+  // One access on the table port, as rft_csr sends it
+  task automatic table_write(int index, logic [31:0] data, logic [3:0] strobe);
+    @(negedge clk);
+    table_req_valid = 1'b1;
+    table_req = '0;
+    table_req.write = 1'b1;
+    table_req.target = RFT_TABLE_INSTRUMENT;
+    table_req.index = RFT_TABLE_INDEX_W'(index);
+    table_req.data = data;
+    table_req.strobe = strobe;
+    @(negedge clk);
+    table_req_valid = 1'b0;
+  endtask
+
+  // A kept S is dropped once C of the channel that the instrument table gives has passed it.
+  // Instrument 3 moves to channel 1, whose C then passes both kept S, while a write of
+  // instrument 2 without the channel byte and one past the instrument count (which would alias
+  // instrument 2) change nothing.
+  task automatic test_table_channel();
+    rft_cls_t first;
+    int seq;
+    begin_test("table_channel");
+    first = make_cls(RFT_OP_ADD, 3, BID, 0, 101, 5);
+    seq = int'(first.msg.seq);
+    snapshot(2, ladder(BID, 100, 4), ladder(ASK, 120, 4), seq + 10);
+    snapshot(3, ladder(BID, 100, 4), ladder(ASK, 120, 4), seq + 10);
+    wait_idle();
+    table_write(3, 32'h0000_0101, 4'b0011);
+    table_write(2, 32'h0000_0101, 4'b0010);
+    table_write(N + 2, 32'h0000_0101, 4'b0011);
+    channel_state[1].commit = 32'(seq + 20);
+    wait_cycles(4 * N);
+    kept[3] = 0;
+    send(first);
+    apply(RFT_OP_ADD, 2, BID, 0, 101, 5);
+    wait_idle();
+    if (!journal_applied[2] || !journal_applied[3]) fail("entries not counted as applied");
+    check_all_mirrors();
+    check_master();
+    channel_state = '0;
+    end_frame(0);
+    wait_idle();
+    end_test();
+  endtask
+
   // The last step of a replay converts the instrument's buffered entries in the journal
   task automatic replay_scan(int instrument, int seq);
     int guard = 0;
@@ -1812,6 +1877,7 @@ module tb_book;
     test_rollback();
     test_rollback_order();
     test_held();
+    test_table_channel();
     test_journal_replay();
     test_random(1, 3000);
     test_random(2, 3000);
