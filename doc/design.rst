@@ -117,8 +117,9 @@ in the next cycle. From the cycle after that, ``drain_pending`` holds them. It
 is the OR of four flops in ``rft_recov_window``: a channel's window held its E
 in the cycle before, the drain engine is active, a read is in flight, or the
 drain FIFO is not empty. The buffer in ``rft_arb`` then takes over until its
-last entry is classified. Lines never wait when no window holds its E or
-E + 1, so traffic without gaps runs as before. The assertions
+last entry is classified. Lines wait only while some window holds its
+channel's E and in the cycle after an apply that closes a gap, so traffic
+without gaps runs as before. The assertions
 ``drain_after_close`` and ``drain_before_lines`` in ``rft_arb`` check that no
 line head is taken in those cycles. A drain that a start or an expiry
 triggers holds the lines in the same way, as the reference model drains every
