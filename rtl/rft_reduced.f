@@ -19,6 +19,9 @@ rtl/book/rft_book_copy.sv
 rtl/book/rft_book_journal.sv
 rtl/book/rft_book_journal_scan.sv
 rtl/book/rft_book_journal_tags.sv
+rtl/book/rft_book_journal_walk.sv
+rtl/book/rft_book_journal_bad.sv
+rtl/book/rft_book_journal_retire.sv
 rtl/book/rft_book_errors.sv
 rtl/book/rft_book_mirror.sv
 rtl/book/rft_book_ops.sv
