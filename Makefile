@@ -1,12 +1,18 @@
 # rft build, lint and test entry points
 BUILD      ?= $(CURDIR)/build
-JOBS       ?= 4
+JOBS       ?= $(shell nproc)
 BUILDS     := calendar ratio
 VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys
 
-export BUILD JOBS
+# Verilator's generated Makefiles compile through ccache where it is installed. The mutant
+# builds share most of their objects, and the cache stays under the build folder.
+OBJCACHE          ?= $(if $(shell command -v ccache),ccache)
+CCACHE_DIR        ?= $(BUILD)/ccache
+CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+
+export BUILD JOBS OBJCACHE CCACHE_DIR CCACHE_SLOPPINESS
 
 .PHONY: all lint test elab coverage model synth pnr pnr-place mutants netlist clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 

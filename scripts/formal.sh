@@ -4,7 +4,7 @@ set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${BUILD:-$root/build}/formal
 rtl=$root/rtl
-slots=${FORMAL_JOBS:-$(nproc)}
+slots=${FORMAL_JOBS:-${JOBS:-$(nproc)}}
 export TMPDIR=${TMPDIR:-/tmp}
 mkdir -p "$build"
 
@@ -77,7 +77,8 @@ run_sva() {
   mkdir -p "$dir"
   # shellcheck disable=SC2086
   if ! timeout 1200 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    -Wno-WIDTHCONCAT -j 2 --build-jobs 2 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+    -Wno-WIDTHCONCAT -j 2 --build-jobs 2 --output-groups 0 \
+    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0 -f $root/scripts/tb_cold.mk" \
     $defines -Mdir "$dir" --top-module "$top" $files $checkers "$root/$tb" >"$log" 2>&1; then
     echo "FAIL $name (build); see $log"
     return
@@ -123,12 +124,20 @@ run_sva_top() {
   } >"$top_build/files.f"
   printf '%s 1\n' first_cycle reset_mid backpressure random ab_dup bad_frame seq_wrap journal_full \
     tag_reuse >"$top_build/tests.list"
-  timeout 1800 make -C "$root/dv/tb" run FILELIST="${top_build#"$root"/}/files.f" BUILD="$top_build" \
-    LIST="$top_build/tests.list" JOBS=2 >"$build/sva_top.log" 2>&1
+  local tb=(make -C "$root/dv/tb" FILELIST="${top_build#"$root"/}/files.f" BUILD="$top_build" JOBS=2)
+  timeout 1800 "${tb[@]}" build >"$build/sva_top.log" 2>&1
   if [ ! -x "$top_build/obj/Vrft_tb_top" ] || grep -q '%Error' "$top_build/build.log"; then
     echo "FAIL sva_top (build); see $top_build/build.log"
     return
   fi
+
+  # Two tests at a time, the two cores that this job holds
+  while read -r test seed; do
+    echo "$test $seed" >"$top_build/$test.list"
+    timeout 1800 "${tb[@]}" -s run LIST="$top_build/$test.list" >>"$build/sva_top.log" 2>&1 &
+    [ "$(jobs -rp | wc -l)" -ge 2 ] && wait -n
+  done <"$top_build/tests.list"
+  wait
   while read -r test seed; do
     log=$top_build/$test-$seed.log
     if grep -E '%Error' "$log" | grep -q '_check'; then

@@ -5,11 +5,12 @@ set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 table=$root/dv/tests/cases/mutants.tsv
 work=${BUILD:-$root/build}/mutants
-# One slot per core, but no more than one per 4 GB. A top-level build holds about 2 GB of
+# One slot per job of JOBS, but no more than one per 4 GB. A top-level build holds about 2 GB of
 # Verilator while its C++ compiles at up to 1.5 GB more, and eight of them at once thrash a
 # 24 GB machine until the build time-out.
 memory=$(awk '/^MemTotal/ {print int($2 / 4000000)}' /proc/meminfo)
-parallel=${MUTANT_JOBS:-$(( $(nproc) < memory ? $(nproc) : memory ))}
+jobs=${JOBS:-$(nproc)}
+parallel=${MUTANT_JOBS:-$(( jobs < memory ? jobs : memory ))}
 [ "$parallel" -ge 1 ] || parallel=1
 build_timeout=${MUTANT_BUILD_TIMEOUT:-2400}
 run_timeout=${MUTANT_RUN_TIMEOUT:-1800}
@@ -35,13 +36,11 @@ fi
 source=$work/source
 rm -rf "$source"
 mkdir -p "$source"
-cp -r "$root/rtl" "$root/dv" "$source/"
+cp -r "$root/rtl" "$root/dv" "$root/scripts" "$source/"
 
 # Builds dominate and each test runs for seconds, so the copies compile their C++ at -O0
-sed -i 's/-MAKEFLAGS OPT_FAST=$(CXX_OPT)/-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"/' \
-  "$source/dv/tb/Makefile"
-if ! grep -q 'OPT_GLOBAL=-O0' "$source/dv/tb/Makefile"; then
-  echo "the top-level testbench Makefile no longer takes the -O0 setting"
+if ! grep -q 'CXX_OPT)' "$source/dv/tb/Makefile"; then
+  echo "the top-level testbench Makefile no longer takes the C++ options from CXX_OPT"
   exit 1
 fi
 
@@ -49,7 +48,7 @@ copy_tree() {
   local dir=$1
   rm -rf "$dir"
   mkdir -p "$dir"
-  cp -r "$source/rtl" "$source/dv" "$dir/"
+  cp -r "$source/rtl" "$source/dv" "$source/scripts" "$dir/"
 }
 
 # The table numbers lines as they were at the draw. A line that has moved since is followed
@@ -105,13 +104,16 @@ EOF
 build_test() {
   local dir=$1 suite=$2 name=$3
   case $suite in
-    tb) timeout "$build_timeout" make -C "$dir/dv/tb" build BUILD="$dir/tb" JOBS=1 ;;
+    tb)
+      timeout "$build_timeout" make -C "$dir/dv/tb" build BUILD="$dir/tb" JOBS=1 \
+        CXX_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+      ;;
     unit/book) timeout "$build_timeout" make -C "$dir/dv/unit/book" build BUILD="$dir/unit_book" JOBS=1 ;;
     unit/syst)
       local flavor=calendar
       case $name in ratio_*) flavor=ratio ;; esac
       timeout "$build_timeout" make -C "$dir/dv/unit/syst" "$dir/unit_syst/$flavor/Vtb_syst" \
-        BUILD="$dir/unit_syst"
+        BUILD="$dir/unit_syst" JOBS=1
       ;;
     *) echo "unknown suite $suite"; return 1 ;;
   esac

@@ -35,7 +35,8 @@ build: $(BUILD)/Vtb_book
 $(BUILD)/Vtb_book: $(RTL) tb_book.sv
 	mkdir -p $(BUILD)
 	$(VERILATOR) --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
-	  -j $(JOBS) --build-jobs $(JOBS) -Mdir $(BUILD) --top-module tb_book \
+	  -j $(JOBS) --build-jobs $(JOBS) --output-groups 0 -MAKEFLAGS "-f $(ROOT)/scripts/tb_cold.mk" \
+	  -Mdir $(BUILD) --top-module tb_book \
 	  $(RTL) tb_book.sv
 
 clean:

@@ -2,14 +2,16 @@
 ROOT      ?= $(abspath ../../..)
 BUILD     ?= $(ROOT)/build/unit_regs
 VERILATOR ?= verilator
+JOBS      ?= 2
 CC        ?= cc
 
 RTL := $(ROOT)/rtl/rft_pkg.sv $(ROOT)/rtl/csr/rft_csr.sv
 HEADER := $(ROOT)/sw/rft_regs.h
 
-VFLAGS := --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style \
+VFLAGS := --binary --timing --assert -j $(JOBS) --build-jobs $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
           --x-assign unique --x-initial unique \
-          -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --top-module tb_regs
+          --output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0 -f $(ROOT)/scripts/tb_cold.mk" \
+          --top-module tb_regs
 
 .PHONY: run build clean
 

@@ -2,14 +2,15 @@
 ROOT      ?= $(abspath ../../..)
 BUILD     ?= $(ROOT)/build/unit_syst
 VERILATOR ?= verilator
+JOBS      ?= 2
 
 RTL := $(ROOT)/rtl/rft_pkg.sv \
        $(addprefix $(ROOT)/rtl/syst/,rft_syst_sched.sv rft_syst_fetch.sv rft_syst_walk.sv \
          rft_syst_merge.sv rft_syst_norm.sv rft_syst.sv)
 
-VFLAGS := --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style -Wno-WIDTHCONCAT \
+VFLAGS := --binary --timing --assert -j $(JOBS) --build-jobs $(JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-WIDTHCONCAT \
           --x-assign unique --x-initial unique \
-          -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+          --output-groups 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
           --top-module tb_syst
 
 .PHONY: run clean
