@@ -152,18 +152,18 @@ run_sva_top() {
 }
 
 # Every run with the cores it keeps busy. An smtbmc proof runs its base case and its
-# induction side by side, and a Verilator build uses two jobs. The top-level build is
-# the longest run, so it starts first, and the unit builds follow before the proofs.
+# induction side by side, and a Verilator build uses two jobs. The runs start longest first,
+# the top-level build and its tests, the two journal runs and secded, then the unit builds.
 jobs=(
   "2 run_sva_top"
   "1 run_proof arb_journal arb_journal order"
+  "1 run_proof arb_journal arb_journal reach"
+  "2 run_proof secded secded"
   "2 sva_syst_ratio"
   "2 sva_syst_calendar"
   "2 sva_book"
-  "2 run_proof secded secded"
   "2 run_proof syst_walk syst_walk ratio_bid"
   "2 run_proof syst_walk syst_walk ratio_ask"
-  "1 run_proof arb_journal arb_journal reach"
   "1 run_proof dec_ports dec_ports"
   "2 run_proof syst_walk syst_walk calendar_ask"
   "2 run_proof syst_walk syst_walk calendar_bid"

@@ -101,19 +101,23 @@ print(target)
 EOF
 }
 
+# The sources are named relative to the copy, so that the generated C++ of every copy is the
+# same outside the changed module and ccache serves the rest
 build_test() {
   local dir=$1 suite=$2 name=$3
   case $suite in
     tb)
-      timeout "$build_timeout" make -C "$dir/dv/tb" build BUILD="$dir/tb" JOBS=1 \
+      timeout "$build_timeout" make -C "$dir/dv/tb" build ROOT=../.. BUILD="$dir/tb" JOBS=1 \
         CXX_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
       ;;
-    unit/book) timeout "$build_timeout" make -C "$dir/dv/unit/book" build BUILD="$dir/unit_book" JOBS=1 ;;
+    unit/book)
+      timeout "$build_timeout" make -C "$dir/dv/unit/book" build ROOT=../../.. BUILD="$dir/unit_book" JOBS=1
+      ;;
     unit/syst)
       local flavor=calendar
       case $name in ratio_*) flavor=ratio ;; esac
       timeout "$build_timeout" make -C "$dir/dv/unit/syst" "$dir/unit_syst/$flavor/Vtb_syst" \
-        BUILD="$dir/unit_syst" JOBS=1
+        ROOT=../../.. BUILD="$dir/unit_syst" JOBS=1
       ;;
     *) echo "unknown suite $suite"; return 1 ;;
   esac
@@ -233,10 +237,13 @@ for group in $groups; do
   run_baseline "$work/baseline-$group" "$tests" &
 done
 
+# Unit rows go first, so that the top-level baseline has filled the C++ cache by the time the
+# top-level rows build
+ordered=$(awk -F'\t' '$9 !~ /^tb / {print}' <<<"$rows"; awk -F'\t' '$9 ~ /^tb / {print}' <<<"$rows")
 while IFS=$'\t' read -r id unit class file line operator old new test waiver; do
   throttle
   run_row "$id" "$file" "$line" "$old" "$new" "$test" &
-done <<<"$rows"
+done <<<"$ordered"
 wait
 
 declare -A base
