@@ -39,10 +39,12 @@ mkdir -p "$source"
 cp -r "$root/rtl" "$root/dv" "$root/scripts" "$source/"
 
 # Builds dominate and each test runs for seconds, so the copies compile their C++ at -O0
-if ! grep -q 'CXX_OPT)' "$source/dv/tb/Makefile"; then
-  echo "the top-level testbench Makefile no longer takes the C++ options from CXX_OPT"
-  exit 1
-fi
+for makefile in dv/tb/Makefile dv/unit/book/Makefile; do
+  if ! grep -q 'CXX_OPT)' "$source/$makefile"; then
+    echo "$makefile no longer takes the C++ options from CXX_OPT"
+    exit 1
+  fi
+done
 
 copy_tree() {
   local dir=$1
@@ -111,7 +113,8 @@ build_test() {
         CXX_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
       ;;
     unit/book)
-      timeout "$build_timeout" make -C "$dir/dv/unit/book" build ROOT=../../.. BUILD="$dir/unit_book" JOBS=1
+      timeout "$build_timeout" make -C "$dir/dv/unit/book" build ROOT=../../.. BUILD="$dir/unit_book" JOBS=1 \
+        CXX_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
       ;;
     unit/syst)
       local flavor=calendar

@@ -4,6 +4,7 @@ BUILD   ?= $(ROOT)/build/unit_book
 JOBS    ?= 2
 VERILATOR ?= verilator
 RTL_ROOT ?= $(ROOT)/rtl
+CXX_OPT ?=
 
 RTL := $(RTL_ROOT)/rft_pkg.sv \
        $(RTL_ROOT)/book/rft_book_pkg.sv \
@@ -35,7 +36,7 @@ build: $(BUILD)/Vtb_book
 $(BUILD)/Vtb_book: $(RTL) tb_book.sv
 	mkdir -p $(BUILD)
 	$(VERILATOR) --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
-	  -j $(JOBS) --build-jobs $(JOBS) --output-groups 0 -MAKEFLAGS "-f $(abspath $(ROOT))/scripts/tb_cold.mk" \
+	  -j $(JOBS) --build-jobs $(JOBS) --output-groups 0 -MAKEFLAGS "$(CXX_OPT) -f $(abspath $(ROOT))/scripts/tb_cold.mk" \
 	  -Mdir $(BUILD) --top-module tb_book \
 	  $(RTL) tb_book.sv
 
