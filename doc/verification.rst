@@ -618,6 +618,16 @@ old text from the commit named in the table. Row m09 left the table when
 now name ``rft_book_update.sv``, where their lines went. Row m37 was drawn
 in its place with seed 2.
 
+Almost all of that time went into building the copies, each in full. An
+unchanged top-level copy took 295 s of CPU to build with one job (100 s in
+Verilator and 195 s of C++ at -O0, from Verilator's own report). The copies
+now compile through ccache and name their sources relative to the copy, so
+the generated C++ differs only where the fault is. The unchanged copy then
+took 325 s, and the copy of m02 took 124 s, of which 9 s were C++ (one of
+its 75 objects was compiled and the rest came from the cache). The
+``rft_book`` copies compile at -O0 as well. A full ``make mutants`` has not
+been run since these changes.
+
 .. list-table:: Mutant results
    :header-rows: 1
 

@@ -162,8 +162,39 @@ test`), `make formal` 1,106 s and `make mutants` 1,420 s. Every target
 passed but `make mutants`, which judged 29 of the 30 rows. Row m14 was
 reported as a line gone, because the formatter had realigned the spacing
 inside its line. The runner now ignores spacing within a line, and m14 was
-then run on its own and killed. The half-hour aim is not met, and `make
-mutants` is the longest step.
+then run on its own and killed.
+
+Nearly all of that time went into C++ compiles. Verilator inlines every test
+task of the top-level testbench into the coroutines of its initial block, one
+of them about 90,000 lines long, and gcc spent most of each top-level build
+optimising the one file that held them, while the 72 calendar tests took 297 s
+of CPU together. The builds now compile one object per generated file
+(`--output-groups 0`), those coroutines without optimisation
+(`scripts/tb_cold.mk`), and through ccache, whose cache is kept under the
+build folder. The mutant copies name their sources relative to the copy, so
+that a top-level copy recompiles only the object that holds its changed line.
+`JOBS` (default: every core) sets the parallelism of every target, and the
+top-level tests of both builds run as one queue of at most `JOBS` at a time.
+The table gives CPU time of single steps on the shared machine with two
+jobs, before and after these changes. It is user + sys from `/usr/bin/time`,
+except for the mutant copies, which build with one job and are given as
+Verilator's own CPU time plus its C++ build time.
+
+| step | before (s) | after (s) |
+|---|---|---|
+| top-level calendar build with coverage counters | 1,196 | 358 |
+| `dv/unit/book` build and run with coverage counters | 466 | 185 |
+| `dv/model`, `dv/unit/regs` and `dv/unit/syst` builds and runs | 479 | 463 |
+| mutant copy, top-level build of the unchanged design | 295 | 325 |
+| mutant copy, top-level build with one fault (m02) | 295 | 124 |
+
+Nine top-level tests took 97 s of CPU on the new build against 95 s on the
+old one, single tests between 32% less and 28% more, which is within the
+noise of the shared machine. A copy with one fault still spends about 115 s
+in Verilator itself. The 14 SymbiYosys runs took 882 s one at a time, with
+their engines unchanged. The whole of `.ci/run` has not been run from a
+clean clone since these changes, so its time against the half-hour aim is
+not known.
 
 Synthesis before placement, measured by `make synth` (Yosys and ABC on ASAP7
 RVT cells at the slow corner, each unit of the calendar build on its own, RAM
@@ -274,9 +305,10 @@ decision within the specification's bounds, and none hangs the block.
   out-of-memory killer, and `make netlist` has not run from start to end.
   The netlist that passed was synthesized from the RTL before the last book,
   journal, arbiter and decision changes.
-- `.ci/run` takes about 60 minutes on eight cores, against the aim of
-  half an hour. `make mutants` (1,420 s, six slots, because each top-level
-  build needs about 4 GB) and `make formal` (1,106 s) are the longest steps.
+- `.ci/run` took about 60 minutes on eight cores in its last clean-clone
+  run, against the aim of half an hour. The top-level and `rft_book` builds
+  now take 30% and 40% of their former CPU time (see the measured results),
+  but no clean-clone run has been made since, on eight cores or on two.
 - `rollback_overlap` fails on the ratio build on one decision (spread 7,
   price -9, quantity 13) that the reference model does not make. The block
   is within the specification. After the two rollbacks it classifies up to
