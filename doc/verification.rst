@@ -624,8 +624,10 @@ Verilator and 195 s of C++ at -O0, from Verilator's own report). The copies
 now compile through ccache and name their sources relative to the copy, so
 the generated C++ differs only where the fault is. The unchanged copy then
 took 325 s, and the copy of m02 took 124 s, of which 9 s were C++ (one of
-its 75 objects was compiled and the rest came from the cache). The
-``rft_book`` copies compile at -O0 as well. A full ``make mutants`` has not
+its 75 objects was compiled and the rest came from the cache). The copy of
+m14 gained no time (296 s), because its fault keeps one more signal as a
+member of the flattened testbench class, whose header every object
+includes. The ``rft_book`` copies compile at -O0 as well. A full ``make mutants`` has not
 been run since these changes.
 
 .. list-table:: Mutant results

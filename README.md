@@ -187,11 +187,16 @@ Verilator's own CPU time plus its C++ build time.
 | `dv/model`, `dv/unit/regs` and `dv/unit/syst` builds and runs | 479 | 463 |
 | mutant copy, top-level build of the unchanged design | 295 | 325 |
 | mutant copy, top-level build with one fault (m02) | 295 | 124 |
+| mutant copy, top-level build with one fault (m14) | 295 | 296 |
 
 Nine top-level tests took 97 s of CPU on the new build against 95 s on the
 old one, single tests between 32% less and 28% more, which is within the
-noise of the shared machine. A copy with one fault still spends about 115 s
-in Verilator itself. The 14 SymbiYosys runs took 882 s one at a time, with
+noise of the shared machine. A copy with one fault still spends 100 s to
+115 s in Verilator itself. The cache serves the rest of its C++ only when the
+fault leaves the set of signals that Verilator keeps alone. The fault of m14
+keeps `snap_written` as a signal of its own, which changes the header of the
+flattened testbench class that every object includes, so that copy compiled
+every object again. The 14 SymbiYosys runs took 882 s one at a time, with
 their engines unchanged. The whole of `.ci/run` has not been run from a
 clean clone since these changes, so its time against the half-hour aim is
 not known.
