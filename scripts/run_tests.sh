@@ -8,8 +8,8 @@ suites=(dv/model dv/unit/regs dv/unit/book dv/unit/syst dv/tb dv/tb_ratio)
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$build/logs"
 
-# Every suite builds at once. The two top-level builds get half of the jobs each and the unit
-# builds a quarter, because their C++ compiles are short.
+# Every suite builds at once, the two top-level builds with half of the jobs each and the
+# unit builds with a quarter
 half=$(( jobs / 2 > 1 ? jobs / 2 : 1 ))
 quarter=$(( jobs / 4 > 1 ? jobs / 4 : 1 ))
 
@@ -20,8 +20,9 @@ if [ "${COVERAGE:-0}" = 1 ]; then
   verilator=(VERILATOR="verilator --coverage-line --coverage-user $root/dv/coverage.vlt")
 fi
 
-# The longest top-level tests start first, so that none of them is left to run alone at the end
-first='^(fault_mix|random_long|stress_long|random_faults|stress|ratio_random|random) '
+# The longest top-level tests (17 s to 35 s of CPU each) start first, so that none of them is
+# left to run alone at the end
+first='^(fault_mix|random_long|stress_long|random_faults|start_race|ratio_random) '
 
 top_make() {
   local suite=$1 dir=$2
