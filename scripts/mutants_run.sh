@@ -38,13 +38,14 @@ rm -rf "$source"
 mkdir -p "$source"
 cp -r "$root/rtl" "$root/dv" "$root/scripts" "$source/"
 
-# Builds dominate and each test runs for seconds, so the copies compile their C++ at -O0
-for makefile in dv/tb/Makefile dv/unit/book/Makefile; do
-  if ! grep -q 'CXX_OPT)' "$source/$makefile"; then
-    echo "$makefile no longer takes the C++ options from CXX_OPT"
-    exit 1
-  fi
-done
+# The rft_book copies compile their C++ at -O0, because their tests run for seconds. The
+# top-level copies keep the testbench's own options (the design at -O1, the test coroutines
+# unoptimised), because a fault that stalls the design can run for minutes at -O0 before the
+# cycle watchdog stops it, and the cache serves most objects either way.
+if ! grep -q 'CXX_OPT)' "$source/dv/unit/book/Makefile"; then
+  echo "dv/unit/book/Makefile no longer takes the C++ options from CXX_OPT"
+  exit 1
+fi
 
 copy_tree() {
   local dir=$1
@@ -109,8 +110,7 @@ build_test() {
   local dir=$1 suite=$2 name=$3
   case $suite in
     tb)
-      timeout "$build_timeout" make -C "$dir/dv/tb" build ROOT=../.. BUILD="$dir/tb" JOBS=1 \
-        CXX_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+      timeout "$build_timeout" make -C "$dir/dv/tb" build ROOT=../.. BUILD="$dir/tb" JOBS=1
       ;;
     unit/book)
       timeout "$build_timeout" make -C "$dir/dv/unit/book" build ROOT=../../.. BUILD="$dir/unit_book" JOBS=1 \
