@@ -622,13 +622,16 @@ Almost all of that time went into building the copies, each in full. An
 unchanged top-level copy took 295 s of CPU to build with one job (100 s in
 Verilator and 195 s of C++ at -O0, from Verilator's own report). The copies
 now compile through ccache and name their sources relative to the copy, so
-the generated C++ differs only where the fault is. The unchanged copy then
-took 325 s, and the copy of m02 took 124 s, of which 9 s were C++ (one of
-its 75 objects was compiled and the rest came from the cache). The copy of
-m14 gained no time (296 s), because its fault keeps one more signal as a
-member of the flattened testbench class, whose header every object
-includes. The ``rft_book`` copies compile at -O0 as well. A full ``make mutants`` has not
-been run since these changes.
+the generated C++ differs only where the fault is. Built at -O0 in this way,
+the unchanged copy took 325 s, and the copy of m02 took 124 s, of which 9 s
+were C++ (one of its 75 objects was compiled and the rest came from the
+cache). The copy of m14 gained no time (296 s), because its fault keeps one
+more signal as a member of the flattened testbench class, whose header every
+object includes. Its test then ran for about 360 s of CPU at -O0 before the
+cycle watchdog stopped it at cycle 400,001. The top-level copies therefore
+build with the testbench's own options (the design at -O1, the test
+coroutines unoptimised), and the ``rft_book`` copies at -O0. A full ``make
+mutants`` has not been run since these changes.
 
 .. list-table:: Mutant results
    :header-rows: 1
