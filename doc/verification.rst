@@ -618,7 +618,7 @@ old text from the commit named in the table. Row m09 left the table when
 now name ``rft_book_update.sv``, where their lines went. Row m37 was drawn
 in its place with seed 2.
 
-Almost all of that time went into building the copies, each in full. An
+Most of that time went into building the copies, each in full. An
 unchanged top-level copy took 295 s of CPU to build with one job (100 s in
 Verilator and 195 s of C++ at -O0, from Verilator's own report). The copies
 now compile through ccache and name their sources relative to the copy, so

@@ -185,9 +185,9 @@ Verilator's own CPU time plus its C++ build time.
 | top-level calendar build with coverage counters | 1,196 | 358 |
 | `dv/unit/book` build and run with coverage counters | 466 | 185 |
 | `dv/model`, `dv/unit/regs` and `dv/unit/syst` builds and runs | 479 | 463 |
-| mutant copy, top-level build of the unchanged design | 295 | 325 |
-| mutant copy, top-level build with one fault (m02) | 295 | 124 |
-| mutant copy, top-level build with one fault (m14) | 295 | 296 |
+| mutant copy at -O0, top-level build of the unchanged design | 295 | 325 |
+| mutant copy at -O0, top-level build with one fault (m02) | 295 | 124 |
+| mutant copy at -O0, top-level build with one fault (m14) | 295 | 296 |
 
 Nine top-level tests took 97 s of CPU on the new build against 95 s on the
 old one, single tests between 32% less and 28% more, which is within the
@@ -196,7 +196,9 @@ noise of the shared machine. A copy with one fault still spends 100 s to
 fault leaves the set of signals that Verilator keeps alone. The fault of m14
 keeps `snap_written` as a signal of its own, which changes the header of the
 flattened testbench class that every object includes, so that copy compiled
-every object again. The 14 SymbiYosys runs took 882 s one at a time, with
+every object again. Its test then ran for about 360 s at -O0 until the cycle
+watchdog stopped it, so the top-level copies now build with the testbench's
+own options instead (the design at -O1). The 14 SymbiYosys runs took 882 s one at a time, with
 their engines unchanged. The whole of `.ci/run` has not been run from a
 clean clone since these changes, so its time against the half-hour aim is
 not known.
