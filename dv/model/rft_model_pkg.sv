@@ -157,6 +157,10 @@ package rft_model_pkg;
     rft_ladder_t pub_ladder[RFT_SPREADS_MAX][RFT_KINDS];
     rft_tags_t pub_tags[RFT_SPREADS_MAX];
     logic [1:0][RFT_LEGS_MAX-1:0][RFT_PRICE_W-1:0] pub_leg_price[RFT_SPREADS_MAX];
+    int pub_leg[RFT_SPREADS_MAX][RFT_LEGS_MAX];
+    int pub_ratio[RFT_SPREADS_MAX][RFT_LEGS_MAX];
+    int pub_listed[RFT_SPREADS_MAX];
+    bit pub_listed_on[RFT_SPREADS_MAX];
     rft_model_decision_t decisions[$];
     rft_model_retract_t retracts[$];
     bit [31:0] decision_number;
@@ -217,6 +221,12 @@ package rft_model_pkg;
         pub_valid[s] = '0;
         pub_tags[s] = '0;
         pub_leg_price[s] = '0;
+        for (int k = 0; k < RFT_LEGS_MAX; k++) begin
+          pub_leg[s][k] = 0;
+          pub_ratio[s][k] = 0;
+        end
+        pub_listed[s] = 0;
+        pub_listed_on[s] = 0;
         for (int k = 0; k < RFT_KINDS; k++) pub_ladder[s][k] = '0;
       end
       in_rollback = 0;
@@ -290,12 +300,14 @@ package rft_model_pkg;
       bit [15:0] aligned = addr & 16'hFFFC;
       bit [31:0] mask = rw_mask(aligned);
       bit [31:0] value = rw_value(int'(aligned));
+      bit [31:0] previous = value;
       flush();
       if (mask == 0) return;
       for (int b = 0; b < 4; b++) begin
         if (strb[b]) value[8*b+:8] = data[8*b+:8];
       end
       rw_regs[int'(aligned)] = value & mask;
+      table_written(aligned, previous);
     endfunction
 
     function bit [31:0] reg_read(bit [15:0] addr);
@@ -1372,6 +1384,7 @@ package rft_model_pkg;
       pub_leg_price[s][0] = leg_prices(s, RFT_SIDE_BID);
       pub_leg_price[s][1] = leg_prices(s, RFT_SIDE_ASK);
       for (int k = 0; k < RFT_KINDS; k++) pub_ladder[s][k] = ladders[k];
+      keep_definition(s);
       if (decisions_enable()) begin
         decide(s, RFT_DIR_BUY, ladders[RFT_KIND_IN_ASK], valid[RFT_KIND_IN_ASK]);
         decide(s, RFT_DIR_SELL, ladders[RFT_KIND_IN_BID], valid[RFT_KIND_IN_BID]);
@@ -1631,12 +1644,9 @@ package rft_model_pkg;
     // Last published row of a spread, as the read port returns it now
     function rft_ladder_t published(int spread, rft_kind_e kind, output bit valid,
                                     output int unsigned row_version);
-      bit now_valid;
-      rft_ladder_t unused;
       flush();
-      unused = build_ladder(spread, kind, now_valid);
       row_version = version[spread];
-      valid = pub_valid[spread][kind] && now_valid;
+      valid = pub_valid[spread][kind] && !row_has_stale(spread, kind);
       return pub_ladder[spread][kind];
     endfunction
 
@@ -1659,6 +1669,69 @@ package rft_model_pkg;
     function logic [RFT_LEGS_MAX-1:0][RFT_PRICE_W-1:0] published_leg_prices(int spread, bit side);
       flush();
       return pub_leg_price[spread][side];
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Tables
+
+    // Side effects of a register write that has been answered
+    function void table_written(bit [15:0] addr, bit [31:0] previous);
+      int a = int'(addr);
+      if (a >= 'h400 && a < 'h400 + 4 * int'(cfg.instruments)) begin
+        int i = (a - 'h400) / 4;
+        if (previous[8] && (!inst_enable(i) || inst_channel(i) != int'(previous[1:0])))
+          withdraw_instrument(i);
+      end
+      if (a >= 'h800 && a < 'h800 + 32 * int'(cfg.spreads) && a % 32 < 12) begin
+        int s = (a - 'h800) / 32;
+        if (spread_enable(s)) queue_spread(s);
+      end
+    endfunction
+
+    // Disabled or moved while enabled. F rises on the channel that the instrument has now. An
+    // instrument that is already stale is left alone, because the model replays at once and
+    // so never has a replay left to abandon.
+    function void withdraw_instrument(int i);
+      if (stale[i]) return;
+      make_stale(i, 1);
+      sticky[i] = 1;
+    endfunction
+
+    // Queued like a change of one of its instruments between stale and valid
+    function void queue_spread(int s);
+      bit held = 0;
+      for (int c = 0; c < RFT_CHANNELS_MAX; c++) held |= event_mask[c][s];
+      if (!held) run_job(s);
+    endfunction
+
+    function void keep_definition(int s);
+      for (int k = 0; k < RFT_LEGS_MAX; k++) begin
+        pub_leg[s][k] = leg_instrument(s, k);
+        pub_ratio[s][k] = leg_ratio(s, k);
+      end
+      pub_listed[s] = listed_instrument(s);
+      pub_listed_on[s] = listed_enable(s);
+    endfunction
+
+    // Whether an instrument of the definition that the row was built from is stale now
+    function bit row_has_stale(int s, rft_kind_e kind);
+      bit legs_stale = 0;
+      bit listed_stale = pub_listed_on[s] && stale[pub_listed[s]];
+      for (int k = 0; k < int'(cfg.legs); k++) begin
+        if (pub_ratio[s][k] != 0 && stale[pub_leg[s][k]]) legs_stale = 1;
+      end
+      case (kind)
+        RFT_KIND_IN_BID, RFT_KIND_IN_ASK: return legs_stale;
+        RFT_KIND_CONS_BID, RFT_KIND_CONS_ASK: return legs_stale || listed_stale;
+        RFT_KIND_OUT0_BID, RFT_KIND_OUT0_ASK: return listed_stale || stale[pub_leg[s][1]];
+        default: return listed_stale || stale[pub_leg[s][0]];
+      endcase
+    endfunction
+
+    // Instruments of the definition behind the published row
+    function int published_leg(int s, int k);
+      flush();
+      return pub_leg[s][k];
     endfunction
 
     // ------------------------------------------------------------------

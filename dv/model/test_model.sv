@@ -1400,7 +1400,85 @@ module test_model;
     check("once that frame is good the next expiry takes its sequence", result);
   endfunction
 
+  // Table writes: republication, the kept definition, withdrawn instruments
+  function automatic void test_tables();
+    byte unsigned p[$];
+    rft_ladder_t lad;
+    bit valid;
+    int unsigned version;
+    int unsigned earlier;
+    bit [31:0] e, c, f, rw;
+    setup(RFT_CFG_CALENDAR);
+    snapshot(1, 9, '{100, 99}, '{5, 10}, '{101}, '{4});
+    snapshot(2, 9, '{38}, '{6}, '{40, 41}, '{3, 20});
+    snapshot(3, 9, '{50}, '{2}, '{52}, '{2});
+    spread(0, 1, 2, 0, 0, 0);
+    earlier = m.published_version(0);
+    lad = m.published(0, RFT_KIND_IN_BID, valid, version);
+    check("an enabled spread is published by its own definition writes",
+          earlier > 0 && valid && ladder_is(lad, '{60, 59, 58}, '{3, 2, 10}));
+
+    // Redefined while enabled
+    m.reg_write(RFT_REG_SPREAD_BASE + 4, {8'd0, 8'd0, 8'd3, 8'd1});
+    lad = m.published(0, RFT_KIND_IN_BID, valid, version);
+    check("a write to SPREAD_LEGS republishes with a new version",
+          version == earlier + 1 && valid && ladder_is(lad, '{48}, '{2}));
+    m.reg_write(RFT_REG_SPREAD_BASE + 8, 32'h71);
+    check("a write to SPREAD_RATIOS republishes too", m.published_version(0) == earlier + 2);
+
+    // Redefined while disabled, then the old leg goes stale
+    m.reg_write(RFT_REG_SPREAD_BASE, 0);
+    earlier = m.published_version(0);
+    m.reg_write(RFT_REG_SPREAD_BASE + 4, {8'd0, 8'd0, 8'd2, 8'd1});
+    check("a disabled spread is not republished", m.published_version(0) == earlier);
+    m.ecc_uncorrectable(3);
+    lad = m.published(0, RFT_KIND_IN_BID, valid, version);
+    check("the old row reads invalid once the leg it was built from is stale", !valid);
+    m.reg_write(RFT_REG_SPREAD_BASE, 1);
+    lad = m.published(0, RFT_KIND_IN_BID, valid, version);
+    check("enabling republishes from the new legs",
+          version == earlier + 1 && valid && ladder_is(lad, '{60, 59, 58}, '{3, 2, 10}));
+    m.ecc_uncorrectable(2);
+    m.reg_write(RFT_REG_SPREAD_BASE, 0);
+    m.reg_write(RFT_REG_SPREAD_BASE + 4, {8'd0, 8'd0, 8'd3, 8'd1});
+    lad = m.published(0, RFT_KIND_IN_BID, valid, version);
+    check("a stale leg of the old definition keeps the old row invalid", !valid);
+
+    // Disabled, moved and enabled again
+    setup(RFT_CFG_CALENDAR);
+    m.reg_write(RFT_REG_CHANNEL_BASE + 16, 1);
+    m.reg_write(RFT_REG_CHANNEL_BASE + 20, {PORT_SNAP + 16'd1, PORT_INCR + 16'd1});
+    snapshot(1, 9, '{100}, '{5}, '{101}, '{4});
+    snapshot(2, 9, '{38}, '{6}, '{40}, '{3});
+    add_msg(p, 1, 1, 0, 1, 2, 10, 37, 2);
+    void'(send(0, p));
+    spread(0, 1, 2, 0, 0, 0);
+    earlier = m.published_version(0);
+    m.reg_write(RFT_REG_INSTRUMENT_BASE + 8, 32'h000);
+    m.seq_state(0, e, c, f, rw);
+    lad = m.published(0, RFT_KIND_IN_BID, valid, version);
+    check("disabling an enabled instrument makes it stale and raises F to C - 1",
+          m.is_stale(2) && f == c - 1 && c == 11 && !valid && version == earlier + 1);
+    m.reg_write(RFT_REG_INSTRUMENT_BASE + 8, 32'h100);
+    check("enabled again it stays stale", m.is_stale(2));
+    snapshot(2, 10, '{38}, '{6}, '{40}, '{3});
+    lad = m.published(0, RFT_KIND_IN_BID, valid, version);
+    check("a later snapshot recovers it and republishes", !m.is_stale(2) && valid);
+    snapshot(3, 10, '{50}, '{2}, '{52}, '{2});
+    m.reg_write(RFT_REG_INSTRUMENT_BASE + 12, 32'h101);
+    m.seq_state(1, e, c, f, rw);
+    check("moving an enabled instrument makes it stale", m.is_stale(3));
+    check("the new channel's F is left alone while it has not started", f == 0);
+    m.reg_write(RFT_REG_INSTRUMENT_BASE + 8, 32'h101);
+    m.seq_state(1, e, c, f, rw);
+    check("moving to an unstarted channel leaves the old channel's F", m.is_stale(2));
+    m.reg_write(RFT_REG_INSTRUMENT_BASE + 4, 32'h000);
+    m.seq_state(0, e, c, f, rw);
+    check("disabling raises F of its channel", m.is_stale(1) && f == c - 1);
+  endfunction
+
   initial begin
+    test_tables();
     test_implied_in();
     test_merge_and_out();
     test_book_ops();
