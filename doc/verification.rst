@@ -322,6 +322,72 @@ counts it. In every other test a repeat fails.
    * - ratio (88 of 91 hit, 4 excluded)
      - the same three as the calendar build
 
+Register tables
+---------------
+
+The instrument, spread and threshold tables are moving from the register
+block into the units that read them, and the interface specification now
+states their rules: one table access at a time, a write answered once the
+table holds it, a waiting write ahead of a waiting read, every table access
+answered at most 8 cycles after its last handshake, and a job that keeps the
+definition and thresholds in force when it started. A write to ``SPREAD[s]``
+republishes an enabled spread, the read port checks a row against the
+instruments of the definition that its job used, and clearing the enable of
+an enabled instrument or moving it to another channel makes it stale.
+
+The model follows these rules. It applies a register write when the
+testbench sees its response, runs the republication of a spread at once
+unless the spread waits in an event mask, and keeps with every published row
+the legs, ratios and listed spread that it was computed from. A withdrawn
+instrument goes stale with F of its new channel at C - 1. The model replays
+at once, so it never has a replay to abandon, and it leaves an instrument that
+is already stale alone. An instrument that is enabled again stays stale until
+a snapshot recovers it.
+
+A monitor in the testbench times every access to addresses 0x0400 to 0x1FFF
+in the tests below, from the later of the address and data handshakes (the
+address handshake of a read) to ``bvalid`` or ``rvalid``, fails any access
+over 8 cycles and prints the worst on a ``LATENCY`` line.
+
+.. list-table:: Register table tests
+   :header-rows: 1
+
+   * - test
+     - stimulus and check
+   * - ``table_order``
+     - a write and then a read of a table presented while ``rst_n`` rises,
+       each accepted one cycle after the release. Then, with the block
+       running, a read-back of every word of every table entry against the
+       model, a buy limit of spread 5 written while jobs of channel 0 run and
+       followed by events of spread 5, spread 6 redefined to legs 5 and 9
+       with both sides disabled during traffic on channels 0 and 3,
+       back-to-back writes to one entry with byte strobes and to the three
+       tables, and a table write and read presented in the same cycle (the
+       read must return the written value), both idle and under traffic
+   * - ``redefine_stale``
+     - spread 1 is disabled and moved from legs 1 and 3 to legs 5 and 7, and
+       leg 3 then takes a double-bit error in its master row, found by its
+       own update. Every kind of spread 1's row must keep its version and
+       read invalid, as the model says, until the spread is enabled again,
+       and the republished row must then match the model
+   * - ``inst_disable``
+     - instrument 5 (a leg of spreads 3, 6 and 7) is disabled during traffic
+       on channels 0 and 2 and enabled again, and instrument 9 is moved from
+       channel 2 to channel 3. Books, stale bits, sequence registers and
+       ladders are compared with the model after each write, after events on
+       the affected channels and after the snapshot that recovers it
+   * - ``table_readback_load``
+     - the ``fanout16`` spreads and back-to-back frames on both lines, in
+       three rounds, with threshold, definition and instrument words read
+       back against the model throughout and a buy side disabled in each
+       round
+
+The four tests run on both builds. A table write that meets a job of its
+own spread is left out on purpose, because the specification leaves its
+order free. Instead the threshold and definition writes under traffic are
+made while jobs of other spreads use the table port, and the spread's own
+events follow the response.
+
 Formal proofs
 -------------
 

@@ -1193,7 +1193,8 @@ module rft_tb_top;
     for (int w = 0; w < RFT_INSTRUMENTS_MAX / 32; w++) begin
       bit [31:0] expected;
       reg_read(16'(RFT_REG_STALE_BASE + 4 * w), data);
-      for (int b = 0; b < 32; b++) expected[b] = model.is_stale(32 * w + b);
+      for (int b = 0; b < 32; b++)
+        expected[b] = (32 * w + b < int'(CFG.instruments)) && model.is_stale(32 * w + b);
       if (data != expected) fail($sformatf("STALE[%0d] %h, model %h", w, data, expected));
     end
   endtask
@@ -1690,6 +1691,7 @@ module rft_tb_top;
   `include "rft_tb_cover.svh"
 `endif
   `include "rft_tb_cover_tests.svh"
+  `include "rft_tb_table_tests.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "startup";
@@ -1719,6 +1721,7 @@ module rft_tb_top;
       run_ratio_test(test_name, handled);
       if (!handled) run_probe_test(test_name, handled);
       if (!handled) run_race_test(test_name, handled);
+      if (!handled) run_table_test(test_name, handled);
       if (!handled) run_test(test_name);
     end
     $write("WORST %s seed=%0d build=%s first_decision=%0d decision=%0d (%0d measured) ", test_name,
