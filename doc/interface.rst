@@ -669,6 +669,13 @@ Every output packet is one beat with ``tlast`` high. The type is in bits 63:62.
 bits 39:32 and the decision number in bits 31:0 for a decision. For a
 notification it holds the job's tags and zero, and for a retract it is zero.
 
+A job takes both speculative tags when it starts, which is after the end of
+the event that queued it. So when a message of that event was applied or
+buffered from a frame that has not ended by then, the decision carries that
+frame's tag for its line. Any other tag depends on the job's timing. It is
+then zero or names a frame of its line that had a message applied or buffered
+while it was open and still had entries in the journal when the job started.
+
 Order entry cancels every decision whose tag for the retracted line equals the
 retract's tag and whose number is at or after the retract's number (serially,
 modulo 2^32). Decisions with tag 0 for that line never depend on it.

@@ -155,13 +155,27 @@ Decisions and retracts
 The top-level testbench plays order entry. It cancels a received decision
 when a retract arrives with the decision's tag for that line and a first
 number at or before the decision's number, and the model cancels its own
-decisions with its own retracts. At the end of a test we match the live
-decisions one to one. For each spread and direction, every decision of the
-block must consume the next model decision of the same price and quantity,
-so a decision sent twice without a retract finds nothing left to match. The
-block can make fewer decisions than the model, because it coalesces jobs,
-drops decisions when its queue is full and loses a job to an uncorrectable
-error, so the check depends on its counters at the end.
+decisions with its own retracts.
+
+The model takes line messages one at a time in the merge order of the
+specification, and it finishes all the work that one classification causes
+before it takes the next line message. When an apply leaves a channel's
+reorder window holding E, that window drains before any other line message of
+any channel is classified. A rollback's redo goes before the drain, and so
+does the rollback itself when a line message meets a full journal, because
+that message waits for the walk. Jobs run at once at the event end that
+queues them. The model therefore passes through exactly the book states that
+the specified order produces, one event at a time.
+
+At the end of a test we match the live decisions one to one, in the model's
+order for each spread and direction. Every block decision must consume the
+next model decision of the same price and quantity, so a decision sent twice
+without a retract finds nothing left to match, and so does a decision made
+from books that the specified order never produces, unless the model makes
+a decision of the same value later on. The block can make fewer decisions
+than the model, because it coalesces jobs, drops decisions when its queue is
+full and loses a job to an uncorrectable error. Model decisions can then be
+skipped, and the check depends on the block's counters at the end.
 
 .. list-table:: Decision check
    :header-rows: 1
@@ -175,6 +189,20 @@ error, so the check depends on its counters at the end.
        model's last whenever the model's latest job made that decision
    * - dropped decisions
      - every block decision matches in order
+
+The tags of every matched decision are checked against the model's record
+of the job's event. For each line the model keeps the last frame from which a
+message of that event was applied or buffered while the frame was open. A
+block decision taken from the port no later than two cycles after that
+frame's ``tlast`` beat comes from a job that started before the frame's end
+took effect, so it must carry that frame's tag for the line. Any other tag
+must be zero or name a frame of its line that took its tag before the
+decision left and that had a message applied or buffered while it was open.
+Whether that frame still had entries in the journal when the job started is
+not checked, because the start of a job cannot be seen at the ports. Where
+jobs were coalesced, a block decision consumes the next model decision of
+equal value whose tags it may carry. Each mismatch prints a ``TAGS`` line
+with both decisions and fails the test.
 
 A bad frame without a retract beat is accepted only in the case that the
 interface specification allows under "Retracts under back-pressure". No

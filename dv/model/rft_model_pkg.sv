@@ -18,6 +18,7 @@ package rft_model_pkg;
     logic [RFT_DECNUM_W-1:0]  number;
     logic [31:0]              job;
     logic [31:0]              event_id;
+    logic [1:0][31:0]         source_frame;
   } rft_model_decision_t;
 
   // A retract cancels the decisions numbered from first_decision up to, not including,
@@ -97,6 +98,9 @@ package rft_model_pkg;
     bit        has_seq;
     bit [31:0] max_seq;
     int        counted[4];
+    longint    start_time;
+    longint    end_time;
+    bit        speculative;
   } rft_model_frame_rec_t;
 
   typedef struct {
@@ -128,6 +132,7 @@ package rft_model_pkg;
     bit ch_started[RFT_CHANNELS_MAX];
     bit gap_running[RFT_CHANNELS_MAX];
     bit in_event[RFT_CHANNELS_MAX];
+    int event_frame[RFT_CHANNELS_MAX][2];
     longint unsigned gap_timer[RFT_CHANNELS_MAX];
     bit has_high[RFT_CHANNELS_MAX];
     bit [31:0] high_good[RFT_CHANNELS_MAX];
@@ -162,6 +167,7 @@ package rft_model_pkg;
     bit [31:0] decision_number;
     int unsigned job_serial;
     int unsigned event_serial;
+    int job_source[2];
 
     function new(rft_cfg_t build);
       cfg = build;
@@ -189,6 +195,7 @@ package rft_model_pkg;
         ch_started[c] = 0;
         gap_running[c] = 0;
         in_event[c] = 0;
+        event_frame[c] = '{-1, -1};
         gap_timer[c] = 0;
         has_high[c] = 0;
         high_good[c] = 0;
@@ -225,6 +232,7 @@ package rft_model_pkg;
       decision_number = 0;
       job_serial = 0;
       event_serial = 0;
+      job_source = '{-1, -1};
     endfunction
 
     // ------------------------------------------------------------------
@@ -720,12 +728,13 @@ package rft_model_pkg;
 
     // Makes room for one journal entry. Entries of frames that ended good retire first, which
     // matters in the middle of a rollback's redo, and only then is a frame treated as bad.
-    function void journal_reserve();
-      if (journal.size() < int'(cfg.journal_depth)) return;
+    function bit journal_reserve();
+      if (journal.size() < int'(cfg.journal_depth)) return 0;
       retire();
-      if (journal.size() < int'(cfg.journal_depth)) return;
+      if (journal.size() < int'(cfg.journal_depth)) return 0;
       counters[RFT_CNT_JOURNAL_FULL]++;
       kill_frame(journal[0].frame);
+      return 1;
     endfunction
 
     // Counters 12 to 15 are also kept per frame, so that a bad end can tell how many of them
@@ -753,11 +762,13 @@ package rft_model_pkg;
         return;
       end
 
-      // A full journal first rolls back the frame of its oldest entry
-      if (seq_le(ch_c[c], s) && seq_le(s, ch_e[c])) begin
-        journal_reserve();
+      // A full journal first rolls back the frame of its oldest entry. A line message waits for
+      // that rollback, and a window that its redo made ready drains ahead of it.
+      while (seq_le(ch_c[c], s) && seq_le(s, ch_e[c]) && journal_reserve()) begin
         if (frames[it.frame].dead) return;
+        if (source == SOURCE_LINE) drain();
       end
+      if (frames[it.frame].dead) return;
 
       if (s == ch_e[c]) begin
         count_class(RFT_CNT_APPLIED, it.frame);
@@ -811,6 +822,10 @@ package rft_model_pkg;
         end
       end
       journal.push_back(e);
+      if (e.open_at_cls) begin
+        frames[it.frame].speculative = 1;
+        if (it.line < 2) event_frame[it.channel][it.line] = it.frame;
+      end
       if (e.set_stale) make_stale(i, 1);
       mark_spreads(it.channel, i);
       in_event[it.channel] = !it.msg.end_of_event;
@@ -979,6 +994,9 @@ package rft_model_pkg;
       r.has_seq = 0;
       r.max_seq = 0;
       foreach (r.counted[k]) r.counted[k] = 0;
+      r.start_time = longint'(now);
+      r.end_time = -1;
+      r.speculative = 0;
       frames[next_frame_id] = r;
       cur_frame[line] = next_frame_id;
       next_frame_id++;
@@ -1031,6 +1049,7 @@ package rft_model_pkg;
       if (frames[id].ended) return;
       frames[id].ended = 1;
       frames[id].good  = good;
+      frames[id].end_time = longint'(now);
       if (frames[id].dead) return;
       if (good) begin
         rft_model_item_t mine[$] = staged.find(x) with (x.frame == id);
@@ -1324,14 +1343,19 @@ package rft_model_pkg;
       end
     endfunction
 
+    // The jobs of an event end remember, per line, the open frame that delivered the event's
+    // latest message from that line
     function void end_event(int c);
       event_serial++;
+      job_source = event_frame[c];
+      event_frame[c] = '{-1, -1};
       for (int s = 0; s < int'(cfg.spreads); s++) begin
         if (event_mask[c][s]) begin
           event_mask[c][s] = 0;
           run_job(s);
         end
       end
+      job_source = '{-1, -1};
     endfunction
 
     // Speculative tag of a line, from the youngest open-frame apply
@@ -1400,6 +1424,7 @@ package rft_model_pkg;
       d.number = decision_number;
       d.job = job_serial;
       d.event_id = event_serial;
+      for (int l = 0; l < 2; l++) d.source_frame[l] = 32'(job_source[l]);
       decision_number++;
       counters[RFT_CNT_DECISION]++;
       decisions.push_back(d);
@@ -1696,6 +1721,31 @@ package rft_model_pkg;
     function bit [31:0] counter(int k);
       flush();
       return counters[k];
+    endfunction
+
+    // Frames by id, for the tags of a decision
+    function int frame_tag(int id);
+      return frames[id].tag;
+    endfunction
+
+    function bit frame_bad(int id);
+      return frames[id].dead || (frames[id].ended && !frames[id].good);
+    endfunction
+
+    // Cycle of the frame's tlast beat, or -1 while it has not ended
+    function longint frame_end_time(int id);
+      return frames[id].end_time;
+    endfunction
+
+    // Whether the latest frame of the line with this tag that started by the given cycle had an
+    // apply or buffered message classified while it was open
+    function bit frame_speculative(int line, int tag, longint at);
+      int found = -1;
+      foreach (frames[id]) begin
+        if (frames[id].line == line && frames[id].tag == tag && frames[id].start_time <= at)
+          found = id;
+      end
+      return found >= 0 && frames[found].speculative;
     endfunction
 
     // The part of counter k (12 to 15) that a later bad end took back

@@ -464,6 +464,11 @@ module test_model;
     result = dq.size() == 1 && $signed(dq[0].price) == 62 && dq[0].tags.tag_a == 8'(ra.tag) &&
         dq[0].tags.tag_b == 0;
     check("decision from A's open frame carries tag A", result);
+    result = int'(dq[0].source_frame[0]) >= 0 && int'(dq[0].source_frame[1]) == -1;
+    result &= m.frame_tag(int'(dq[0].source_frame[0])) == ra.tag;
+    result &= m.frame_end_time(int'(dq[0].source_frame[0])) == -1;
+    check("its event was delivered by A's open frame", result);
+    check("A's frame had a speculative apply", m.frame_speculative(0, ra.tag, 1000000));
     rb = open_frame(1, fb);
     deliver(1, rb);
     check("B's copies are shadows", m.counter(RFT_CNT_SHADOW) == 3);
@@ -488,6 +493,9 @@ module test_model;
     m.take_decision_records(dq);
     result = dq.size() == 1 && $signed(dq[0].price) == 62 && dq[0].tags == 0;
     check("the redone event decides again, untagged because B's frame had ended", result);
+    result = int'(dq[0].source_frame[0]) == -1 && int'(dq[0].source_frame[1]) == -1;
+    check("and no open frame delivered the redone event", result);
+    check("B's frame of shadows had no speculative apply", !m.frame_speculative(1, rb.tag, 1000000));
 
     // A frame with only shadows is discarded without undo
     ra = open_frame(0, fa);

@@ -1417,6 +1417,34 @@ module rft_tb_top;
     };
   endfunction
 
+  // Tags of a block decision against the model decision that it matched. A line whose open frame
+  // delivered a message of the job's event must carry that frame's tag while the frame has not
+  // ended in the block, which is until two cycles after its tlast beat. Any other tag is zero or
+  // names a frame of its line that had a message applied or buffered while it was open.
+  function automatic string tag_mismatch(decision_t dec, rft_model_decision_t expected);
+    for (int line = 0; line < 2; line++) begin
+      bit [7:0] tag;
+      int source;
+      longint ended;
+      tag = line ? dec.tag_b : dec.tag_a;
+      source = int'(expected.source_frame[line]);
+      if (source >= 0 && !model.frame_bad(source)) begin
+        ended = model.frame_end_time(source);
+        if (ended < 0 || dec.cycle <= ended + 2) begin
+          if (int'(tag) != model.frame_tag(source))
+            return $sformatf(
+                "line %s tag %0d, while the open frame of tag %0d that delivered its event had not ended",
+                line ? "B" : "A", tag, model.frame_tag(source));
+          continue;
+        end
+      end
+      if (tag != 0 && !model.frame_speculative(line, int'(tag), dec.cycle))
+        return $sformatf("line %s tag %0d names no frame with a speculative message",
+                         line ? "B" : "A", tag);
+    end
+    return "";
+  endfunction
+
   // Live decisions against the model's, one to one and in the model's order per spread and
   // direction. The block may coalesce jobs, drop decisions and lose a job to a double-bit error
   // where the model decides, so the lists must be equal only when none of that happened.
@@ -1426,8 +1454,11 @@ module rft_tb_top;
     rft_model_decision_t records[$];
     bit [63:0] expected[2*RFT_SPREADS_MAX][$];
     bit [31:0] expected_number[2*RFT_SPREADS_MAX][$];
+    rft_model_decision_t expected_record[2*RFT_SPREADS_MAX][$];
     bit [63:0] seen[2*RFT_SPREADS_MAX][$];
     bit [31:0] seen_number[2*RFT_SPREADS_MAX][$];
+    decision_t seen_record[2*RFT_SPREADS_MAX][$];
+    int tag_errors;
     bit [31:0] coalesced;
     bit [31:0] dropped;
     bit [31:0] uncorrected;
@@ -1477,6 +1508,7 @@ module rft_tb_top;
       index = 2 * int'(model_decisions[i].spread) + int'(model_decisions[i].direction);
       expected[index].push_back(model.decision_beat(model_decisions[i]));
       expected_number[index].push_back(model_decisions[i].number);
+      expected_record[index].push_back(model_decisions[i]);
     end
 
     // Block decisions that order entry keeps
@@ -1486,12 +1518,15 @@ module rft_tb_top;
       index = 2 * decisions[i].spread + int'(decisions[i].direction);
       seen[index].push_back(decision_key(decisions[i]));
       seen_number[index].push_back(decisions[i].number);
+      seen_record[index].push_back(decisions[i]);
     end
 
-    // Each block decision consumes the next model decision of equal value. After a journal-full
-    // kill the number of jobs depends on where the kill lands, so there a block decision that
-    // repeats the last one matched is taken as a repeat of it.
+    // Each block decision consumes the next model decision of equal value, and where jobs were
+    // coalesced the next one whose tags it may carry. After a journal-full kill the number of jobs
+    // depends on where the kill lands, so there a block decision that repeats the last one matched
+    // is taken as a repeat of it.
     repeats = 0;
+    tag_errors = 0;
     for (int index = 0; index < 2 * RFT_SPREADS_MAX; index++) begin
       int next;
       bit [63:0] final_decision;
@@ -1508,8 +1543,29 @@ module rft_tb_top;
                    expected_number[index][next-1]);
           continue;
         end
-        for (int m = next; m < expected[index].size() && found < 0; m++)
-        if (expected[index][m] == seen[index][i]) found = m;
+        begin
+          int first_equal;
+          string why;
+          first_equal = -1;
+          for (int m = next; m < expected[index].size() && found < 0; m++) begin
+            if (expected[index][m] != seen[index][i]) continue;
+            if (first_equal < 0) first_equal = m;
+            if (exact || tag_mismatch(seen_record[index][i], expected_record[index][m]) == "")
+              found = m;
+          end
+          if (found < 0) found = first_equal;
+          if (found >= 0) why = tag_mismatch(seen_record[index][i], expected_record[index][found]);
+          if (found >= 0 && why != "") begin
+            tag_errors++;
+            $display("TAGS %s seed=%0d: decision %0d (%s) at %0d tags %0d/%0d, model decision %0d tags %0d/%0d: %s",
+                     test_name, seed, seen_number[index][i], beat_text(seen[index][i]),
+                     seen_record[index][i].cycle, seen_record[index][i].tag_a,
+                     seen_record[index][i].tag_b, expected_number[index][found],
+                     expected_record[index][found].tags.tag_a,
+                     expected_record[index][found].tags.tag_b, why);
+            fail($sformatf("decision %0d tags: %s", seen_number[index][i], why));
+          end
+        end
         if (found < 0) begin
           fail($sformatf(
                "decision %0d (%s) has no model decision left to match, %0d of %0d used",
@@ -1686,6 +1742,7 @@ module rft_tb_top;
   `include "rft_tb_recovery_tests.svh"
   `include "rft_tb_probe_tests.svh"
   `include "rft_tb_race_tests.svh"
+  `include "rft_tb_order_tests.svh"
 `ifndef RFT_TB_NETLIST
   `include "rft_tb_cover.svh"
 `endif
@@ -1719,6 +1776,7 @@ module rft_tb_top;
       run_ratio_test(test_name, handled);
       if (!handled) run_probe_test(test_name, handled);
       if (!handled) run_race_test(test_name, handled);
+      if (!handled) run_order_test(test_name, handled);
       if (!handled) run_test(test_name);
     end
     $write("WORST %s seed=%0d build=%s first_decision=%0d decision=%0d (%0d measured) ", test_name,
