@@ -196,8 +196,10 @@ message of that event was applied or buffered while the frame was open. A
 block decision taken from the port no later than two cycles after that
 frame's ``tlast`` beat comes from a job that started before the frame's end
 took effect, so it must carry that frame's tag for the line. Any other tag
-must be zero or name a frame of its line that took its tag before the
-decision left and that had a message applied or buffered while it was open.
+must be zero or name a frame of its line that had a message applied or
+buffered while it was open. Because tags are reused, the frame is the latest
+one with that tag that started before the model made its decision, or one
+that started after that and before the block's decision left.
 Whether that frame still had entries in the journal when the job started is
 not checked, because the start of a job cannot be seen at the ports. Where
 jobs were coalesced, a block decision consumes the next model decision of
@@ -323,6 +325,25 @@ every fault type of the specification over 3,000 events under back-pressure
 on both output ports. The scoreboard also checks the relations among
 counters 33, 35, 36 and 38 and the decision port that hold whatever the
 timing.
+
+``rollback_order`` checks two bad ends that wait behind a running rollback.
+A frame on line A is held open while ten good frames and then a held frame
+on line B fill the journal behind it, about 70 entries. A's frame ends bad,
+and while its rollback walks, B's held frame ends bad 30 cycles after A's
+``tlast`` beat and A's next frame ends bad 4 cycles after that (12 cycles in
+a second round). Good copies of the three frames follow on the other lines.
+The model rolls the frames back in the order in which their bad ends arrive,
+and books, ladders, counters, retracts and decisions are compared with it.
+Both builds pass on the current RTL, which takes line A's waiting rollback
+first. The test cannot tell the two orders apart. A's next frame arrives
+while the walk runs, so its messages are still in the line queue at its bad
+end and its rollback has no journal entries to undo. No stimulus can give
+both waiting frames journal entries. Both would have to be open with
+classified messages when the running rollback started, and that rollback
+belongs to a third frame, which held one of the two lines before that line's
+waiting frame could start. What the test does check is a
+bad end that lands in the backward walk, the forward walk that then discards
+its entries, three rollbacks in a row, and the redo of B's good frames.
 
 ``converted_retire`` lets a replay convert journal entries of an instrument
 and then abandons the replay twice, once by a bad end that undoes a

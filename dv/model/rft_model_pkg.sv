@@ -19,6 +19,7 @@ package rft_model_pkg;
     logic [31:0]              job;
     logic [31:0]              event_id;
     logic [1:0][31:0]         source_frame;
+    logic [63:0]              made;
   } rft_model_decision_t;
 
   // A retract cancels the decisions numbered from first_decision up to, not including,
@@ -1425,6 +1426,7 @@ package rft_model_pkg;
       d.job = job_serial;
       d.event_id = event_serial;
       for (int l = 0; l < 2; l++) d.source_frame[l] = 32'(job_source[l]);
+      d.made = 64'(now);
       decision_number++;
       counters[RFT_CNT_DECISION]++;
       decisions.push_back(d);
@@ -1737,15 +1739,18 @@ package rft_model_pkg;
       return frames[id].end_time;
     endfunction
 
-    // Whether the latest frame of the line with this tag that started by the given cycle had an
-    // apply or buffered message classified while it was open
-    function bit frame_speculative(int line, int tag, longint at);
-      int found = -1;
+    // Whether a frame of the line with this tag had an apply or buffered message classified while
+    // it was open, taking the latest such frame that started before the first cycle and any that
+    // started from then up to the last. A frame that starts in the cycle of a tag-reuse kill is
+    // recorded after the kill's jobs, so it counts as starting after them.
+    function bit frame_speculative(int line, int tag, longint first, longint last);
+      int older = -1;
       foreach (frames[id]) begin
-        if (frames[id].line == line && frames[id].tag == tag && frames[id].start_time <= at)
-          found = id;
+        if (frames[id].line != line || frames[id].tag != tag) continue;
+        if (frames[id].start_time < first) older = id;
+        else if (frames[id].start_time <= last && frames[id].speculative) return 1;
       end
-      return found >= 0 && frames[found].speculative;
+      return older >= 0 && frames[older].speculative;
     endfunction
 
     // The part of counter k (12 to 15) that a later bad end took back

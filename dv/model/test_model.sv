@@ -468,7 +468,7 @@ module test_model;
     result &= m.frame_tag(int'(dq[0].source_frame[0])) == ra.tag;
     result &= m.frame_end_time(int'(dq[0].source_frame[0])) == -1;
     check("its event was delivered by A's open frame", result);
-    check("A's frame had a speculative apply", m.frame_speculative(0, ra.tag, 1000000));
+    check("A's frame had a speculative apply", m.frame_speculative(0, ra.tag, 1000000, 1000000));
     rb = open_frame(1, fb);
     deliver(1, rb);
     check("B's copies are shadows", m.counter(RFT_CNT_SHADOW) == 3);
@@ -495,7 +495,7 @@ module test_model;
     check("the redone event decides again, untagged because B's frame had ended", result);
     result = int'(dq[0].source_frame[0]) == -1 && int'(dq[0].source_frame[1]) == -1;
     check("and no open frame delivered the redone event", result);
-    check("B's frame of shadows had no speculative apply", !m.frame_speculative(1, rb.tag, 1000000));
+    check("B's frame of shadows had no speculative apply", !m.frame_speculative(1, rb.tag, 1000000, 1000000));
 
     // A frame with only shadows is discarded without undo
     ra = open_frame(0, fa);

@@ -1420,7 +1420,8 @@ module rft_tb_top;
   // Tags of a block decision against the model decision that it matched. A line whose open frame
   // delivered a message of the job's event must carry that frame's tag while the frame has not
   // ended in the block, which is until two cycles after its tlast beat. Any other tag is zero or
-  // names a frame of its line that had a message applied or buffered while it was open.
+  // names a frame of its line that had a message applied or buffered while it was open. A reused
+  // tag can name the older frame up to the model's decision or a newer one started after it.
   function automatic string tag_mismatch(decision_t dec, rft_model_decision_t expected);
     for (int line = 0; line < 2; line++) begin
       bit [7:0] tag;
@@ -1438,7 +1439,8 @@ module rft_tb_top;
           continue;
         end
       end
-      if (tag != 0 && !model.frame_speculative(line, int'(tag), dec.cycle))
+      if (tag != 0 &&
+          !model.frame_speculative(line, int'(tag), longint'(expected.made), dec.cycle))
         return $sformatf("line %s tag %0d names no frame with a speculative message",
                          line ? "B" : "A", tag);
     end
@@ -1458,7 +1460,6 @@ module rft_tb_top;
     bit [63:0] seen[2*RFT_SPREADS_MAX][$];
     bit [31:0] seen_number[2*RFT_SPREADS_MAX][$];
     decision_t seen_record[2*RFT_SPREADS_MAX][$];
-    int tag_errors;
     bit [31:0] coalesced;
     bit [31:0] dropped;
     bit [31:0] uncorrected;
@@ -1526,7 +1527,6 @@ module rft_tb_top;
     // depends on where the kill lands, so there a block decision that repeats the last one matched
     // is taken as a repeat of it.
     repeats = 0;
-    tag_errors = 0;
     for (int index = 0; index < 2 * RFT_SPREADS_MAX; index++) begin
       int next;
       bit [63:0] final_decision;
@@ -1556,7 +1556,6 @@ module rft_tb_top;
           if (found < 0) found = first_equal;
           if (found >= 0) why = tag_mismatch(seen_record[index][i], expected_record[index][found]);
           if (found >= 0 && why != "") begin
-            tag_errors++;
             $display("TAGS %s seed=%0d: decision %0d (%s) at %0d tags %0d/%0d, model decision %0d tags %0d/%0d: %s",
                      test_name, seed, seen_number[index][i], beat_text(seen[index][i]),
                      seen_record[index][i].cycle, seen_record[index][i].tag_a,
