@@ -217,6 +217,19 @@ its first decision a second time with a new number. ``startup``,
 ``book_ops``, ``random 1``, ``fanout3`` and ``stress 1`` then fail with the
 one-to-one match and pass with the earlier check by value.
 
+The current RTL is itself a copy that breaks the drain order. After an apply
+that closes a gap it classifies up to four waiting line heads of other
+channels before the reorder window starts to drain, so a spread with legs on
+two channels can be computed from books that the specified order never
+holds together. We ran ``rollback_overlap`` on it with the check above in
+both builds. The ratio build fails on block decision 588 (spread 7, buy,
+price -9, quantity 13), for which no model decision of that value is left,
+with 2 of the model's 45 decisions for that spread and direction used. The
+calendar build passes, so there the other order made no decision that the
+model lacks. The test
+stays in the ratio list and in the list of known failures until the RTL
+drains first.
+
 The last full run of ``make coverage`` (425 tests, with 72 calendar and 72
 ratio top-level runs, all passing but the one known failure) gave these
 figures. One line point of the book unit is not hit in either build, the
