@@ -155,13 +155,27 @@ Decisions and retracts
 The top-level testbench plays order entry. It cancels a received decision
 when a retract arrives with the decision's tag for that line and a first
 number at or before the decision's number, and the model cancels its own
-decisions with its own retracts. At the end of a test we match the live
-decisions one to one. For each spread and direction, every decision of the
-block must consume the next model decision of the same price and quantity,
-so a decision sent twice without a retract finds nothing left to match. The
-block can make fewer decisions than the model, because it coalesces jobs,
-drops decisions when its queue is full and loses a job to an uncorrectable
-error, so the check depends on its counters at the end.
+decisions with its own retracts.
+
+The model takes line messages one at a time in the merge order of the
+specification, and it finishes all the work that one classification causes
+before it takes the next line message. When an apply leaves a channel's
+reorder window holding E, that window drains before any other line message of
+any channel is classified. A rollback's redo goes before the drain, and so
+does the rollback itself when a line message meets a full journal, because
+that message waits for the walk. Jobs run at once at the event end that
+queues them. The model therefore passes through exactly the book states that
+the specified order produces, one event at a time.
+
+At the end of a test we match the live decisions one to one, in the model's
+order for each spread and direction. Every block decision must consume the
+next model decision of the same price and quantity, so a decision sent twice
+without a retract finds nothing left to match, and so does a decision made
+from books that the specified order never produces, unless the model makes
+a decision of the same value later on. The block can make fewer decisions
+than the model, because it coalesces jobs, drops decisions when its queue is
+full and loses a job to an uncorrectable error. Model decisions can then be
+skipped, and the check depends on the block's counters at the end.
 
 .. list-table:: Decision check
    :header-rows: 1
@@ -176,6 +190,22 @@ error, so the check depends on its counters at the end.
    * - dropped decisions
      - every block decision matches in order
 
+The tags of every matched decision are checked against the model's record
+of the job's event. For each line the model keeps the last frame from which a
+message of that event was applied or buffered while the frame was open. A
+block decision taken from the port no later than two cycles after that
+frame's ``tlast`` beat comes from a job that started before the frame's end
+took effect, so it must carry that frame's tag for the line. Any other tag
+must be zero or name a frame of its line that had a message applied or
+buffered while it was open. Because tags are reused, the frame is the latest
+one with that tag that started before the model made its decision, or one
+that started after that and before the block's decision left.
+Whether that frame still had entries in the journal when the job started is
+not checked, because the start of a job cannot be seen at the ports. Where
+jobs were coalesced, a block decision consumes the next model decision of
+equal value whose tags it may carry. Each mismatch prints a ``TAGS`` line
+with both decisions and fails the test.
+
 A bad frame without a retract beat is accepted only in the case that the
 interface specification allows under "Retracts under back-pressure". No
 decision carrying its tag may have been presented since its frame started,
@@ -186,6 +216,19 @@ We checked the decision match on a copy of the RTL in which ``rft_dec`` sends
 its first decision a second time with a new number. ``startup``,
 ``book_ops``, ``random 1``, ``fanout3`` and ``stress 1`` then fail with the
 one-to-one match and pass with the earlier check by value.
+
+The current RTL is itself a copy that breaks the drain order. After an apply
+that closes a gap it classifies up to four waiting line heads of other
+channels before the reorder window starts to drain, so a spread with legs on
+two channels can be computed from books that the specified order never
+holds together. We ran ``rollback_overlap`` on it with the check above in
+both builds. The ratio build fails on block decision 588 (spread 7, buy,
+price -9, quantity 13), for which no model decision of that value is left,
+with 2 of the model's 45 decisions for that spread and direction used. The
+calendar build passes, so there the other order made no decision that the
+model lacks. The test
+stays in the ratio list and in the list of known failures until the RTL
+drains first.
 
 The last full run of ``make coverage`` (425 tests, with 72 calendar and 72
 ratio top-level runs, all passing but the one known failure) gave these
@@ -295,6 +338,25 @@ every fault type of the specification over 3,000 events under back-pressure
 on both output ports. The scoreboard also checks the relations among
 counters 33, 35, 36 and 38 and the decision port that hold whatever the
 timing.
+
+``rollback_order`` checks two bad ends that wait behind a running rollback.
+A frame on line A is held open while ten good frames and then a held frame
+on line B fill the journal behind it, about 70 entries. A's frame ends bad,
+and while its rollback walks, B's held frame ends bad 30 cycles after A's
+``tlast`` beat and A's next frame ends bad 4 cycles after that (12 cycles in
+a second round). Good copies of the three frames follow on the other lines.
+The model rolls the frames back in the order in which their bad ends arrive,
+and books, ladders, counters, retracts and decisions are compared with it.
+Both builds pass on the current RTL, which takes line A's waiting rollback
+first. The test cannot tell the two orders apart. A's next frame arrives
+while the walk runs, so its messages are still in the line queue at its bad
+end and its rollback has no journal entries to undo. No stimulus can give
+both waiting frames journal entries. Both would have to be open with
+classified messages when the running rollback started, and that rollback
+belongs to a third frame, which held one of the two lines before that line's
+waiting frame could start. What the test does check is a
+bad end that lands in the backward walk, the forward walk that then discards
+its entries, three rollbacks in a row, and the redo of B's good frames.
 
 ``converted_retire`` lets a replay convert journal entries of an instrument
 and then abandons the replay twice, once by a bad end that undoes a
