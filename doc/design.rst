@@ -225,6 +225,14 @@ request. A spread that is disabled after the write is
 not queued. An instrument id of a definition at or beyond
 ``CFG.instruments`` has no book, so the job treats it as stale.
 
+The table takes 43 flops per spread and the channel copy two per
+instrument, and the definition adds 43 flops to every stage of the tail
+pipeline. The rows and ladders inside ``rft_syst`` were already sized by
+``CFG.levels``, so the configuration-sized port types save no flops here.
+A Yosys synthesis of the unit alone (``synth -flatten -noabc``, no cell
+mapping) at 4 levels gives 33,658 flops with 64 spreads and 30,216 with 16,
+against 29,971 and 28,641 for the unit before the spread table moved in.
+
 Inside ``rft_book`` the read-modify-write pipeline does need forwarding,
 because an operation reads the master three cycles before the previous
 operations on the same row have written it. Every read is compared with every
