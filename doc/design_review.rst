@@ -328,3 +328,73 @@ cases in that document.
        leaves the channel to the snapshot. Assertions check one start per
        channel and that C never moves back.
      - ``start_race`` (19 offsets, both orders hit on both builds)
+
+Review of the table move
+------------------------
+
+The register block once held every table in flops and drove all of them to
+every unit. Moving the tables into the units that read them, and sizing rows,
+ladders and tables from the configuration, changed the architecture, so the
+amended plan had its own review by a reviewer who had no part in it. Its
+findings are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - CL-1
+     - Spread 5 is redefined from legs 10 and 11 to legs 20 and 21 with no
+       job queued. Leg 10 then takes a double-bit error, and spread 5 is not
+       made ready because it no longer uses leg 10. A ladder read of spread 5
+       checks legs 20 and 21 and returns as valid a ladder built on leg 10.
+     - high
+     - Each job carries the definition that it used to the result row, and
+       the read port checks the stale map for the instruments of that
+       definition. A write to a spread's definition makes the spread ready.
+     - ``redefine_stale`` (both builds), ``rft_syst`` unit tests
+       ``redefinition_readies`` and ``tail_definition``
+   * - CL-2
+     - Instrument 10 is disabled while valid. Its next incremental is
+       discarded, and spread 5 keeps publishing valid ladders from its frozen
+       book. Gap expiry only marks enabled instruments stale, so the book
+       never heals. A channel move fails the same way.
+     - high
+     - A write that clears an enabled instrument's enable or changes its
+       channel makes it stale, as an integrity failure does on the channel
+       that it has after the write. The stale map's owner keeps its own copy
+       of the instrument table.
+     - ``inst_disable`` (both builds)
+   * - CL-3
+     - With every leg in six spreads at line rate, a job reads the threshold
+       RAM every cycle, so a software read-back of a threshold waits as long
+       as the traffic lasts, and a write that disables a side waits behind it.
+     - medium
+     - The thresholds stay in flops in ``rft_dec`` with a read select of
+       their own, so a table read never shares a port with the jobs. Every
+       table access is answered at most 8 cycles after its last handshake.
+     - ``table_readback_load`` (8-cycle bound enforced on every access),
+       the ``csr_axil`` proof of the bound
+   * - CL-4
+     - Timing crossing paths only at a reduced configuration passes paths
+       that fail at full size, where an 8-bit id is compared with 256 slots
+       and drives 256 loads.
+     - medium
+     - ``make synth`` times every unit at full size, against the same port
+       budget as the layout.
+     - ``make synth`` per unit at full size; the whole block at full size
+       is not yet synthesized (known issues)
+   * - CL-5
+     - A port delay split that uses the whole period leaves nothing for the
+       route between units and the skew between their clock trees, so two
+       units that each meet zero slack fail when assembled.
+     - medium
+     - ``syn/rft.sdc`` gives each side of a unit-to-unit path half of the
+       period less a 128 ps route reserve and a 128 ps skew reserve, and
+       keeps half the skew reserve as minimum delay on each side.
+     - ``syn/rft.sdc``; no unit has been laid out against it yet (known
+       issues)
