@@ -206,6 +206,15 @@ jobs were coalesced, a block decision consumes the next model decision of
 equal value whose tags it may carry. Each mismatch prints a ``TAGS`` line
 with both decisions and fails the test.
 
+With this check the whole ratio list (73 tests) passes on the current RTL
+except ``rollback_overlap`` (see below). A first form of the check, which took
+a reused tag to name the newest frame with that tag, failed ``tag_reuse`` in
+both builds. There a tag-reuse kill rolls back line A's held frame, and the
+decisions of the redone event carry line B's tag 1 of the older frame, which
+the frame that is about to take tag 1 again does not own yet. With that form,
+47 of the 73 calendar tests ran, and all of them passed except ``tag_reuse``. The
+calendar list has not yet been run with the final form.
+
 A bad frame without a retract beat is accepted only in the case that the
 interface specification allows under "Retracts under back-pressure". No
 decision carrying its tag may have been presented since its frame started,
@@ -223,8 +232,9 @@ channels before the reorder window starts to drain, so a spread with legs on
 two channels can be computed from books that the specified order never
 holds together. We ran ``rollback_overlap`` on it with the check above in
 both builds. The ratio build fails on block decision 588 (spread 7, buy,
-price -9, quantity 13), for which no model decision of that value is left,
-with 2 of the model's 45 decisions for that spread and direction used. The
+price -9, quantity 13, taken at cycle 6910 with tags 0 and 13), for which no
+model decision of that value is left, with 2 of the model's 45 decisions for
+that spread and direction used. The
 calendar build passes, so there the other order made no decision that the
 model lacks. The test
 stays in the ratio list and in the list of known failures until the RTL
@@ -344,7 +354,8 @@ A frame on line A is held open while ten good frames and then a held frame
 on line B fill the journal behind it, about 70 entries. A's frame ends bad,
 and while its rollback walks, B's held frame ends bad 30 cycles after A's
 ``tlast`` beat and A's next frame ends bad 4 cycles after that (12 cycles in
-a second round). Good copies of the three frames follow on the other lines.
+a second round). In the ratio build the first walk takes about 145 cycles,
+and the two waiting rollbacks follow it within 7 cycles. Good copies of the three frames follow on the other lines.
 The model rolls the frames back in the order in which their bad ends arrive,
 and books, ladders, counters, retracts and decisions are compared with it.
 Both builds pass on the current RTL, which takes line A's waiting rollback
