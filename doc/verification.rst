@@ -213,9 +213,7 @@ both builds. There a tag-reuse kill rolls back line A's held frame, and the
 decisions of the redone event carry line B's tag 1 of the older frame, which
 the frame that is about to take tag 1 again does not own yet. With that form,
 47 of the 73 calendar tests ran, and all of them passed except
-``tag_reuse``. With the final form, 71 of the 73 calendar tests passed and
-none failed, and ``fault_mix 1`` and ``squash_good`` were still running when
-this was written.
+``tag_reuse``. With the final form, all 73 calendar tests pass.
 
 A bad frame without a retract beat is accepted only in the case that the
 interface specification allows under "Retracts under back-pressure". No
