@@ -1,11 +1,16 @@
 // Unit testbench of rft_book against a behavioural book and journal model
+// Levels of the testbench configuration, also run with 4
+`ifndef TB_BOOK_LEVELS
+`define TB_BOOK_LEVELS 10
+`endif
+
 module tb_book;
   import rft_pkg::*;
   import rft_book_pkg::*;
 
   localparam rft_cfg_t CFG = '{
       instruments: 8,
-      levels: 10,
+      levels: `TB_BOOK_LEVELS,
       spreads: 4,
       channels: 4,
       legs: 2,
@@ -1322,7 +1327,7 @@ module tb_book;
 
     // Mirror single error: corrected response, counted, scrubbed from the master
     clear_tallies();
-    flip(2, 4, ASK, 9, 63);
+    flip(2, 4, ASK, L - 1, 63);
     manual_read[1] = 1;
     manual_instrument[1] = 4;
     wait_idle();
@@ -1370,7 +1375,7 @@ module tb_book;
     wait_idle();
     clear_tallies();
 
-    flip(2, 4, ASK, 9, 63);
+    flip(2, 4, ASK, L - 1, 63);
     flip(0, 4, ASK, 1, 3);
     flip(0, 4, ASK, 1, 4);
     manual_read[1] = 1;
@@ -1484,7 +1489,7 @@ module tb_book;
       send(make_cls(RFT_OP_ADD, 5, n % 2, 0, (n % 2) ? 119 - n : 101 + n, 2, RFT_CLS_APPLY, n % 2));
       if (n == 3) send(make_cls(RFT_OP_DELETE, 6, BID, 0, 0, 0, RFT_CLS_APPLY, 0, RFT_SRC_DRAIN));
     end
-    send(make_cls(RFT_OP_ADD, 7, BID, 9, 1, 1, RFT_CLS_APPLY, 1));
+    send(make_cls(RFT_OP_ADD, 7, BID, L - 1, 1, 1, RFT_CLS_APPLY, 1));
     wait_idle();
     end_frame(0, 0);
     wait_idle();
@@ -1522,9 +1527,9 @@ module tb_book;
     wait_idle();
     apply(RFT_OP_ADD, 6, BID, 0, 101, 4);
     apply(RFT_OP_ADD, 6, ASK, 3, 125, 4);
-    apply(RFT_OP_DELETE, 6, BID, 9, 0, 0);
-    apply(RFT_OP_CHANGE, 6, ASK, 9, 139, 7);
-    apply(RFT_OP_ADD, 6, BID, 9, 81, 3);
+    apply(RFT_OP_DELETE, 6, BID, L - 1, 0, 0);
+    apply(RFT_OP_CHANGE, 6, ASK, L - 1, 139, 7);
+    apply(RFT_OP_ADD, 6, BID, L - 1, 81, 3);
     wait_idle();
     end_frame(0, 0);
     wait_idle();
@@ -1543,7 +1548,7 @@ module tb_book;
     if (count_rollback != 10) fail($sformatf("%0d rollbacks counted, expected 10", count_rollback));
 
     // An integrity failure inside a bad frame is reported when the walk undoes it
-    apply(RFT_OP_DELETE, 3, BID, 9, 0, 0);
+    apply(RFT_OP_DELETE, 3, BID, L - 1, 0, 0);
     apply(RFT_OP_ADD, 2, ASK, 0, 110, 3);
     wait_idle();
     end_frame(0, 0);
