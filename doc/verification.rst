@@ -382,11 +382,49 @@ over 8 cycles and prints the worst on a ``LATENCY`` line.
        back against the model throughout and a buy side disabled in each
        round
 
-The four tests run on both builds. A table write that meets a job of its
-own spread is left out on purpose, because the specification leaves its
-order free. Instead the threshold and definition writes under traffic are
-made while jobs of other spreads use the table port, and the spread's own
-events follow the response.
+A table write that meets a job of its own spread is left out on purpose,
+because the specification leaves its order free. Instead the threshold and
+definition writes under traffic are made while jobs of other spreads use the
+table port, and the spread's own events follow the response.
+
+The four tests were run with seed 1 on both builds of the current RTL, whose
+register block still holds the tables. ``table_readback_load`` passes on
+both, with every table access answered within 3 cycles (803 measured). The
+other three fail as the new rules predict and are listed as known failures:
+
+.. list-table:: Register table tests on the current RTL
+   :header-rows: 1
+
+   * - test
+     - result on both builds
+   * - ``table_order``
+     - the first-cycle accesses, read-backs and back-to-back writes match the
+       model, with every access answered within 3 cycles. A read presented
+       in the same cycle as a write to the same register returns the value
+       from before the write (16 mismatches on the calendar build, 13 on the
+       ratio build).
+   * - ``redefine_stale``
+     - spread 1's implied-in ladders read valid with leg 3 stale, the model
+       says invalid. Enabling the spread leaves version and row unchanged,
+       so the row built from legs 1 and 3 differs from the model's row from
+       legs 5 and 7.
+   * - ``inst_disable``
+     - instrument 5 stays valid after its enable is cleared, F of channel 1
+       stays at 1999 where the model has 2008 (C - 1), and spreads 3, 6 and 7
+       keep valid ladders.
+
+With the republication rule in the model, ``ratio_zero`` also fails on the
+ratio build. It enables spread 8 while legs 1 and 3 are valid, and the model's
+republication makes a buy and a sell decision that the current RTL does not
+make. The rest of both lists pass with the new model and testbench (72 of 72
+calendar tests, and on the ratio build every test except ``ratio_zero`` and
+the known ``rollback_overlap``).
+
+The reduced build (``dv/tb_reduced``, ``dv/tests/cases/reduced.list``) has
+not been built, because its file list ``rtl/rft_reduced.f`` is not yet in the
+repository. The testbench compares the stale map only within the build's
+instruments. ``book_ops`` still sends levels 0 to 9 and needs a condition on
+the configuration's levels before it can pass there.
 
 Formal proofs
 -------------
