@@ -198,10 +198,15 @@ keeps `snap_written` as a signal of its own, which changes the header of the
 flattened testbench class that every object includes, so that copy compiled
 every object again. Its test then ran for about 360 s at -O0 until the cycle
 watchdog stopped it, so the top-level copies now build with the testbench's
-own options instead (the design at -O1). The 14 SymbiYosys runs took 882 s one at a time, with
-their engines unchanged. The whole of `.ci/run` has not been run from a
-clean clone since these changes, so its time against the half-hour aim is
-not known.
+own options instead (the design at -O1). The 14 SymbiYosys runs took 882 s
+one at a time, with their engines unchanged.
+
+After the changes, `make test` in a fresh clone with `JOBS=2` took 1,689 s
+of CPU (723 s of wall time on the shared machine) and passed 424 tests, with
+`rollback_overlap` on the ratio build as its known failure, and `make
+coverage` then reported from its counters without running the suites again.
+The whole of `.ci/run` has not been run from a clean clone since these
+changes, so its time against the half-hour aim is not known.
 
 Synthesis before placement, measured by `make synth` (Yosys and ABC on ASAP7
 RVT cells at the slow corner, each unit of the calendar build on its own, RAM
