@@ -14,7 +14,8 @@ and a frame that ends bad is rolled back and its decisions retracted.
  s_axis_snap ► rft_rx(S) ─┼──────┼──┼──► rft_recov ◄┘       reads        │
                           │      └──┴── (ahead, drain, redo)             │
                           └── frame start and end events ────────────────┘
- s_axil ──► rft_csr ──► configuration to every unit, counters and status back
+ s_axil ──► rft_csr ──► control fields and the table access port to the table owners
+                         (instruments: rft_recov, spreads: rft_syst, thresholds: rft_dec)
 ```
 
 The block runs on one clock of 390.625 MHz with one active-low asynchronous
@@ -34,7 +35,8 @@ are in `doc/design.rst`, and the register header for software is
   comparison, exactly one start per channel from its first good frame or a
   snapshot, copies already below C dropped on arrival without taking queue
   room, gap timers and expiry, staging of ahead messages and per-channel
-  reorder windows.
+  reorder windows, which drain ahead of every line message once an apply
+  closes their gap.
 - 256 ten-level books in a master and one mirror per job slot, every level
   word with (72,64) SECDED, a read-modify-write pipeline at one operation per
   cycle with forwarding from every write in flight, integrity checks,
@@ -43,7 +45,8 @@ are in `doc/design.rst`, and the register header for software is
   rollback walk (undo, rewind, redo of the other line's shadows), the kept S
   of every recovered instrument with held entries, clearing of integrity
   stale marks on undo, retract beats and the squash of exactly the
-  decisions whose frame tag is bad. Retracts are never lost under output
+  decisions whose frame tag is bad. Waiting bad ends are rolled back in
+  their order of arrival. Retracts are never lost under output
   back-pressure, and at most two per line wait.
 - Snapshot ingest with the acceptance rules and a 256-message buffer,
   snapshot decisions that never wait for a replay, a replay queue, the stale
@@ -55,15 +58,24 @@ are in `doc/design.rst`, and the register header for software is
   implied-in walks, the consolidated merge with the listed spread, the four
   implied-out walks of the calendar build, and the ratio build's three legs
   with signed ratios and quantity normalisation.
-- Decisions at the head cell with thresholds fetched when the job issues,
-  one-beat decision, retract and notification packets, a decision queue in
-  which a squashed decision frees its slot at once, the ladder result RAM
-  with versions and its valid-ready read port.
-- The AXI4-Lite register file with the spread table, thresholds, channel
-  ports, timers, instrument map, 40 counters and status, and the C header
-  `sw/rft_regs.h`, which a test checks against the RTL's map.
-- Two builds from one configuration struct: `rtl/rft_calendar.f` and
-  `rtl/rft_ratio.f`.
+- Decisions at the head cell with the thresholds in force when the job
+  issues, one-beat decision, retract and notification packets, a decision
+  queue in which a squashed decision frees its slot at once, the ladder
+  result RAM with versions and its valid-ready read port, whose validity
+  check uses the definition that each row was built from.
+- The AXI4-Lite register file with channel ports, timers, 40 counters and
+  status, and one table access port to the tables kept in the units that
+  read them: the spread table in `rft_syst` (a write republishes the
+  spread), the thresholds in `rft_dec`, and the instrument map in
+  `rft_recov` with a copy in each unit that reads it (disabling or moving an
+  enabled instrument makes it stale). Every table access is answered within
+  8 cycles whatever the traffic. The C header `sw/rft_regs.h` is checked
+  against the RTL's map by a test.
+- Row, ladder and table types built from the one configuration struct in
+  `rft_top` and passed down as type parameters, so a reduced configuration
+  shrinks every unit. Two builds ship, `rtl/rft_calendar.f` and
+  `rtl/rft_ratio.f`, and `rtl/rft_reduced.f` (16 instruments, 4 levels, 8
+  spreads) is simulated by its own test list.
 
 ## Building and testing
 
