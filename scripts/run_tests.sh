@@ -4,7 +4,7 @@ set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${BUILD:-$root/build}
 known=$root/dv/tests/cases/known_failures.txt
-suites=(dv/model dv/unit/regs dv/unit/book dv/unit/syst dv/tb dv/tb_ratio)
+suites=(dv/model dv/unit/regs dv/unit/book dv/unit/syst dv/tb dv/tb_ratio dv/tb_reduced)
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$build/logs"
 
@@ -28,12 +28,14 @@ top_make() {
   local suite=$1 dir=$2
   local filelist=rtl/rft_calendar.f
   [ "$suite" = dv/tb_ratio ] && filelist=rtl/rft_ratio.f
+  [ "$suite" = dv/tb_reduced ] && filelist=rtl/rft_reduced.f
   make -C "$root/dv/tb" BUILD="$dir" FILELIST="$filelist" "${verilator[@]}" "${@:3}"
 }
 
 top_list() {
   local list=$root/dv/tests/cases/calendar.list
   [ "$1" = dv/tb_ratio ] && list=$root/dv/tests/cases/ratio.list
+  [ "$1" = dv/tb_reduced ] && list=$root/dv/tests/cases/reduced.list
   grep -vE '^\s*(#|$)' "$list"
 }
 
@@ -47,7 +49,7 @@ for suite in "${suites[@]}"; do
   rm -rf "$dir/runs" "$build/logs/$name".*
   mkdir -p "$dir"
   case $suite in
-    dv/tb | dv/tb_ratio)
+    dv/tb | dv/tb_ratio | dv/tb_reduced)
       top+=("$suite")
       ( top_make "$suite" "$dir" JOBS="$half" build >"$build/logs/$name.log" 2>&1
         echo $? >"$build/logs/$name.built" ) &
