@@ -313,12 +313,13 @@ decision within the specification's bounds, and none hangs the block.
   net routed and no negative setup or hold slack at WC and BC, but with two
   router DRC violations between the clock pin and its neighbours, so `make
   pnr` fails (the table above). `rft_arb` at two channels is configured for
-  `make pnr`, but its route did not finish on the shared machine.
-  `rft_dec`, `rft_syst`, `rft_book` and `rft_recov` have no configuration
-  under about 40,000 cells, because their rows and ladders are typed with ten
-  levels whatever `CFG.levels` is, and `rft_csr` drives the whole register
-  block of over 13,000 output bits at any configuration, so none of them is
-  routed. Before placement (`make synth`) `rft_book` misses by 15.2 ns on
+  `make pnr`, but its route did not finish on the shared machine. Rows,
+  ladders and tables now follow the configuration and the tables have moved
+  out of `rft_csr` (9,975 cells at full size, from 86,969), so every unit now
+  has a reduced configuration, but no unit has been placed or routed since,
+  nor against the new port budget of `syn/rft.sdc`, and `syn/config.mk`
+  still names the reduced configurations of the earlier RTL. The whole block
+  has not been synthesized at full size. Before placement (`make synth`) `rft_book` misses by 15.2 ns on
   nets of over 1,200 unbuffered loads, `rft_dec` by 48.0 ns on the
   unbuffered bank write enable of its ladder result RAM, and `rft_arb` by
   759 ps on the unbuffered write enable of the line A queue RAM (89 ps on
@@ -333,15 +334,6 @@ decision within the specification's bounds, and none hangs the block.
   run, against the aim of half an hour. The top-level and `rft_book` builds
   now take 30% and 40% of their former CPU time (see the measured results),
   but no clean-clone run has been made since, on eight cores or on two.
-- `rollback_overlap` fails on the ratio build on one decision (spread 7,
-  price -9, quantity 13) that the reference model does not make. The block
-  is within the specification. After the two rollbacks it classifies up to
-  four waiting line heads of other channels before a reorder window's drain
-  starts, where the model drains a window at once, so a spread with legs on
-  both channels reads books that the model never has together. The same
-  order can arise in any traffic within about four cycles of an apply that
-  closes a gap, and the decision check finds it only when such a value has
-  no match left in the model's list.
 - After a journal-full kill the number of spread jobs depends on how far the
   line queues have drained when the kill lands, and the reference model,
   which classifies each message on arrival, can kill at a different point of
@@ -378,10 +370,6 @@ decision within the specification's bounds, and none hangs the block.
   Books agree either way, so `start_race` does not compare counters 13 to
   15, and the timing was measured at m = 7 only. The assertions that a
   channel starts once are checked in simulation, not in the proofs.
-- When both lines have a bad end waiting, line A's is rolled back first,
-  whatever their order of arrival, where the reference model takes them in
-  arrival order. Books agree either way, and counters 12 to 15 stay within
-  their bound. This was found by reading and has no test.
 - A converted journal entry retires as final only while the replay that
   converted it runs unfailed, which rests on C taking two cycles from a
   retirement to the raise of F and on errors in a stale instrument's rows
@@ -418,8 +406,19 @@ decision within the specification's bounds, and none hangs the block.
   among themselves and with the decision port. Where the block coalesced
   jobs, dropped decisions or met an uncorrectable error, its decision list
   may be shorter than the model's, and only its order and its last decision
-  per spread and direction are checked. Decision tags are not compared with
-  the model's.
+  per spread and direction are checked.
+- The decision check compares the tag of the line whose frame delivered the
+  event, which the specification fixes. The other line's tag is free within
+  the rule that the specification gives (zero, or a frame of that line that
+  had a message applied or buffered), and whether that frame still had
+  journal entries when the job started is not visible at the ports, so it
+  is not checked. The tag check has not been run against a copy of the RTL
+  with a planted tag fault.
+- `rollback_order` cannot tell arrival order from the earlier line-A-first
+  order at the ports: a frame whose bad end waits behind a rollback has no
+  journal entries yet, so both orders give the same books, counters and
+  decisions. The order itself is checked by the `rft_book` unit test
+  `rollback_order` and the assertion `oldest_end_first`.
 - `squash_good` would catch the earlier squash window only because its bad
   ends come 16 cycles apart, the length of that window, and
   `converted_retire` checks tops of book and ladders, not every level.
@@ -441,4 +440,22 @@ decision within the specification's bounds, and none hangs the block.
 - The testbench is built with Verilator's lint and style warnings off; the
   RTL is lint-clean with `-Wall`.
 - The array carries about 168,000 flops in the calendar build (112,000 in the
-  ratio build), all of it ladder state passed from cell to cell.
+  ratio build), all of it ladder state passed from cell to cell. Its rows and
+  ladders were already sized by the configuration inside the unit, so the
+  reduced sizes shrink it less than the layout needs: a plain Yosys
+  synthesis of `rft_syst` alone at 4 levels and 64 spreads gives 33,658
+  flops (29,971 before the spread table and the job's definition moved in).
+- A table access holds the AXI4-Lite response path combinational from the
+  owning unit's one-cycle answer to `bvalid` or `rvalid`, because a read
+  that waits behind a write would otherwise miss the 8-cycle bound. A new
+  write is taken only after the previous write response has been accepted,
+  so back-to-back writes take 3 cycles each instead of 2.
+- An instrument disabled on one channel, moved while disabled and enabled
+  again on a channel that it had used before gets no raise of F on that
+  channel, because only a change of an enabled instrument raises F. A
+  snapshot older than its last final messages there could then be accepted.
+- A table write that meets a job of its own spread is not tested at the
+  top level, because the specification leaves that order free per register.
+  The read-back data of the threshold table is proved only to a bounded
+  depth (15), and the new `syst_stale` property on the job's definition has
+  not been run against a planted fault.
