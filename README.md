@@ -456,6 +456,7 @@ decision within the specification's bounds, and none hangs the block.
   snapshot older than its last final messages there could then be accepted.
 - A table write that meets a job of its own spread is not tested at the
   top level, because the specification leaves that order free per register.
-  The read-back data of the threshold table is proved only to a bounded
-  depth (15), and the new `syst_stale` property on the job's definition has
+  The read-back data of the threshold table is checked in simulation
+  (`table_order`) but not by a committed proof, because an unbounded proof
+  of it did not finish in 400 s, and the new `syst_stale` property on the job's definition has
   not been run against a planted fault.
