@@ -37,9 +37,11 @@ count:
 
 Every run starts from random flop and RAM contents (Verilator
 ``--x-initial unique`` and ``+verilator+rand+reset+2``) with assertions on.
-The suites run side by side. The two top-level builds compile with half the
-cores each and the unit builds with a quarter, and each top-level list is
-split into ``nproc / 2`` shards that run at once from the same binary.
+The suites run side by side. The top-level builds (calendar, ratio and
+reduced) compile with half of ``JOBS`` each and the unit builds with a
+quarter, and the top-level tests of every build then run as one queue of at
+most ``JOBS`` tests at a time, longest first, each from its build's one
+binary.
 
 Register header check
 ---------------------
@@ -505,8 +507,8 @@ Formal proofs
 ``make formal`` runs every SymbiYosys proof below at the small size (3 levels,
 4 instruments, 2 spreads and one or two channels), then the unit testbenches
 of rft_book and rft_syst and nine top-level tests with the same properties
-bound in as concurrent SVA. The runs go in parallel, as many at a time as the
-machine has cores (``FORMAL_JOBS`` sets fewer). An smtbmc proof counts as two
+bound in as concurrent SVA. The runs go in parallel, longest first, as many
+at a time as ``JOBS`` (``FORMAL_JOBS`` overrides it). An smtbmc proof counts as two
 cores because it runs its base case and its induction side by side, and so does
 a Verilator build. Every proof has a time limit in its ``.sby`` file, and a
 proof that reaches it fails, as does one that ends undecided. The script prints
@@ -759,7 +761,7 @@ Top-level tests run the testbench binary with ``+TEST`` and ``+SEED``. The
 unit suites run every test in one simulation, so the row's test is read from
 the log, and an assertion that stops the simulation before that test reports
 also counts against it. Rows and the unchanged builds share one slot per
-core, each building with one job, but no more slots than one per 4 GB of
+job of ``JOBS``, each building with one job, but no more slots than one per 4 GB of
 memory, because a top-level build holds about 2 GB of Verilator while its C++
 compiles at up to 1.5 GB more (``MUTANT_JOBS`` overrides the count). A build
 that fails prints its exit status and the end of its log.

@@ -148,7 +148,7 @@ overflow on A and on B, and a snapshot frame dropped for lack of room) are
 listed under known issues.
 
 Formal proofs, `make formal`: 14 SymbiYosys runs and 12 Verilator runs with
-the same properties bound in, run in parallel within `FORMAL_JOBS` (default:
+the same properties bound in, run in parallel within `JOBS` (default:
 every core), each failing at its own time limit. The ratio-build walk and
 merge proofs are decided by k-induction with helper assertions at 16-bit leg
 prices, and the classifier with the undo journal is proved to apply every
