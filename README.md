@@ -88,7 +88,7 @@ make lint test elab coverage formal mutants
 | target | what it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the calendar and ratio builds |
-| `make test` | the reference model's self-check, the register header check, the unit testbenches of `rft_book` and `rft_syst`, and the top-level tests of `dv/tests/cases/calendar.list` and `ratio.list` |
+| `make test` | the reference model's self-check, the register header check, the unit testbenches of `rft_book` and `rft_syst`, and the top-level tests of `dv/tests/cases/calendar.list`, `ratio.list` and, on the reduced build, `reduced.list` |
 | `make elab` | Yosys reads each build and checks for latches, combinational loops and undriven or multiply driven nets |
 | `make coverage` | RTL line and branch coverage per build and unit and the test plan's cover points, from the counters of the last `make test` (every suite runs again first if the sources have changed since) |
 | `make formal` | the SymbiYosys proofs and the Verilator runs with the same properties bound in |
