@@ -65,22 +65,26 @@ endtask
 
 // Every operation at every level, from an empty book to a full one and back
 task automatic test_book_ops();
+  int levels;
+  int last;
+  levels = int'(CFG.levels);
+  last = levels - 1;
   configure(1);
   start_books();
   strict_timing = 1;
   for (int side = 0; side < 2; side++) begin
     while (stim.gen_book[0][side].count > 0) send_op(RFT_OP_DELETE, 0, side[0], 0);
     check_ladders();
-    for (int k = 0; k < 10; k++) send_op(RFT_OP_ADD, 0, side[0], k, 5 + k);
+    for (int k = 0; k < levels; k++) send_op(RFT_OP_ADD, 0, side[0], k, 5 + k);
     send_op(RFT_OP_ADD, 0, side[0], 0, 11);
-    send_op(RFT_OP_ADD, 0, side[0], 5, 12);
-    send_op(RFT_OP_ADD, 0, side[0], 9, 13);
+    send_op(RFT_OP_ADD, 0, side[0], levels / 2, 12);
+    send_op(RFT_OP_ADD, 0, side[0], last, 13);
     check_ladders();
-    for (int k = 0; k < 10; k++) send_op(RFT_OP_CHANGE, 0, side[0], k, 20 + k);
+    for (int k = 0; k < levels; k++) send_op(RFT_OP_CHANGE, 0, side[0], k, 20 + k);
     check_ladders();
-    send_op(RFT_OP_DELETE, 0, side[0], 9);
-    send_op(RFT_OP_DELETE, 0, side[0], 4);
-    for (int k = 7; k >= 0; k--) send_op(RFT_OP_DELETE, 0, side[0], k);
+    send_op(RFT_OP_DELETE, 0, side[0], last);
+    send_op(RFT_OP_DELETE, 0, side[0], last / 2);
+    for (int k = levels - 3; k >= 0; k--) send_op(RFT_OP_DELETE, 0, side[0], k);
     check_ladders();
     for (int k = 0; k < 3; k++) send_op(RFT_OP_ADD, 0, side[0], k, 3);
   end
