@@ -1715,12 +1715,13 @@ package rft_model_pkg;
       end
     endfunction
 
-    // Disabled or moved while enabled. F rises on the channel that the instrument has now. An
-    // instrument that is already stale is left alone, because the model replays at once and
-    // so never has a replay left to abandon.
+    // Disabled or moved while enabled. F rises on the channel that the instrument has now, also
+    // when the instrument is already stale. The model replays at once, so there is never a
+    // replay left to abandon.
     function void withdraw_instrument(int i);
-      if (stale[i]) return;
-      make_stale(i, 1);
+      int c = inst_channel(i);
+      if (ch_started[c]) ch_f[c] = seq_max(ch_f[c], ch_c[c] - 1);
+      make_stale(i, 0);
       sticky[i] = 1;
     endfunction
 

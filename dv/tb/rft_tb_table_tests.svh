@@ -374,7 +374,10 @@ task automatic test_inst_disable();
   recover(9);
   table_events(3, 9, 1, 3);
   table_events(3, 12, 4, 2);
-  table_events(2, 8, 4, 3);
+
+  // Channel 2 without instrument 9, which now belongs to channel 3. Its messages in a channel 2
+  // frame would be malformed and discarded.
+  table_events(2, 10, 2, 3);
   check_all();
   report_table_bound();
 endtask
