@@ -317,9 +317,11 @@ task automatic check_redefined_row(int unsigned old_version, string what);
   end
 endtask
 
-// Instrument 5 (spreads 3, 6 and 7) disabled and enabled again, instrument 9 (spread 4) moved
-// from channel 2 to channel 3. Traffic runs on the other channels during each write, so C of
-// the channel whose F rises is settled.
+// Instrument 5 (spreads 3, 6 and 7) disabled and enabled again, instrument 9 (spread 4, and 7
+// in the ratio build) moved from channel 2 to channel 3. Traffic runs on the other channels
+// during each write, so C of the channel whose F rises is settled. That traffic stays off the
+// spreads of the written instrument, because a job queued just before the write can start
+// after it and then find the instrument stale.
 task automatic test_inst_disable();
   table_bound_on = 1;
   configure(1);
@@ -328,8 +330,8 @@ task automatic test_inst_disable();
   wait_quiet();
 
   // Disabled under traffic, then events on its channel
-  table_events(0, 0, 4, 4);
-  table_events(2, 8, 4, 4);
+  table_events(0, 1, 3, 4);
+  table_events(2, 10, 2, 4);
   wait_cycles(60);
   reg_write(inst_addr(5), 32'h001);
   wait_quiet();
@@ -359,8 +361,8 @@ task automatic test_inst_disable();
   check_ladders();
 
   // Moved to channel 3 under traffic on channels 0 and 1
-  table_events(0, 0, 4, 4);
-  table_events(1, 4, 4, 4);
+  table_events(0, 1, 3, 4);
+  table_events(1, 6, 2, 4);
   wait_cycles(60);
   reg_write(inst_addr(9), 32'h103);
   wait_quiet();
