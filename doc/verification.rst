@@ -398,24 +398,26 @@ counts it. In every other test a repeat fails.
 Register tables
 ---------------
 
-The instrument, spread and threshold tables are moving from the register
-block into the units that read them, and the interface specification now
-states their rules: one table access at a time, a write answered once the
-table holds it, a waiting write ahead of a waiting read, every table access
-answered at most 8 cycles after its last handshake, and a job that keeps the
-definition and thresholds in force when it started. A write to ``SPREAD[s]``
-republishes an enabled spread, the read port checks a row against the
-instruments of the definition that its job used, and clearing the enable of
-an enabled instrument or moving it to another channel makes it stale.
+The instrument, spread and threshold tables are kept in the units that read
+them, and rft_csr reaches them through one table access port. The
+specification gives their rules: one table access at a time, a write answered
+once the table holds it, a waiting write ahead of a waiting read, every table
+access answered at most 8 cycles after its last handshake, and a job that
+keeps the definition and thresholds in force when it started. A write to
+``SPREAD[s]`` republishes an enabled spread, and the read port checks a row
+against the instruments of the definition that its job used. Clearing the
+enable of an enabled instrument or moving it to another channel makes it
+stale.
 
-The model follows these rules. It applies a register write when the
-testbench sees its response, runs the republication of a spread at once
-unless the spread waits in an event mask, and keeps with every published row
-the legs, ratios and listed spread that it was computed from. A withdrawn
-instrument goes stale with F of its new channel at C - 1. The model replays
-at once, so it never has a replay to abandon, and it leaves an instrument that
-is already stale alone. An instrument that is enabled again stays stale until
-a snapshot recovers it.
+The model applies a register write when the testbench sees its response. It
+runs the republication of a spread at once unless the spread waits in an
+event mask, and it keeps with every published row the legs, ratios and listed
+spread that it was computed from. A withdrawn instrument goes stale, and F of
+the channel that it has after the write rises to C - 1. This holds for an
+instrument that is already stale too, because the specification makes no
+exception for it (``table_order`` disables one such instrument on channel 3).
+The model replays at once, so it never has a replay to abandon. An instrument
+that is enabled again stays stale until a snapshot recovers it.
 
 A monitor in the testbench times every access to addresses 0x0400 to 0x1FFF
 in the tests below, from the later of the address and data handshakes (the
@@ -446,9 +448,10 @@ over 8 cycles and prints the worst on a ``LATENCY`` line.
    * - ``inst_disable``
      - instrument 5 (a leg of spreads 3, 6 and 7) is disabled during traffic
        on channels 0 and 2 and enabled again, and instrument 9 is moved from
-       channel 2 to channel 3. Books, stale bits, sequence registers and
-       ladders are compared with the model after each write, after events on
-       the affected channels and after the snapshot that recovers it
+       channel 2 to channel 3 during traffic on channels 0 and 1. Books,
+       stale bits, sequence registers and ladders are compared with the
+       model after each write, after events on the affected channels and
+       after the snapshots that recover them
    * - ``table_readback_load``
      - the ``fanout16`` spreads and back-to-back frames on both lines, in
        three rounds, with threshold, definition and instrument words read
@@ -458,46 +461,28 @@ over 8 cycles and prints the worst on a ``LATENCY`` line.
 A table write that meets a job of its own spread is left out on purpose,
 because the specification leaves its order free. Instead the threshold and
 definition writes under traffic are made while jobs of other spreads use the
-table port, and the spread's own events follow the response.
+table port, and the spread's own events follow the response. The same holds
+for an instrument write. A job queued by an event that ended just before the
+write can start after it and find the instrument stale, and the model, which
+runs every job at its event's end, cannot tell. So the traffic in
+``inst_disable`` around each write stays on instruments that share no spread
+with the written one (1 to 3 on channel 0, 10 and 11 on channel 2, 6 and 7 on
+channel 1). After the move, channel 2 carries no messages of instrument 9,
+because they would be malformed there.
 
-The four tests were run with seed 1 on both builds of the current RTL, whose
-register block still holds the tables. ``table_readback_load`` passes on
-both, with every table access answered within 3 cycles (803 measured). The
-other three fail as the new rules predict and are listed as known failures:
+The four tests and ``threshold_regs`` were run with seed 1 on both builds of
+the integrated RTL, and ``ratio_zero`` on the ratio build. All of them pass.
+Every table access was answered within 6 cycles in ``table_order`` (4,738
+measured) and within 3 cycles in the other three tests. The whole calendar
+list (77 of 77) and the whole ratio list (77 of 77) pass as well, so the
+known failures list is empty.
 
-.. list-table:: Register table tests on the current RTL
-   :header-rows: 1
-
-   * - test
-     - result on both builds
-   * - ``table_order``
-     - the first-cycle accesses, read-backs and back-to-back writes match the
-       model, with every access answered within 3 cycles. A read presented
-       in the same cycle as a write to the same register returns the value
-       from before the write (16 mismatches on the calendar build, 13 on the
-       ratio build).
-   * - ``redefine_stale``
-     - spread 1's implied-in ladders read valid with leg 3 stale, the model
-       says invalid. Enabling the spread leaves version and row unchanged,
-       so the row built from legs 1 and 3 differs from the model's row from
-       legs 5 and 7.
-   * - ``inst_disable``
-     - instrument 5 stays valid after its enable is cleared, F of channel 1
-       stays at 1999 where the model has 2008 (C - 1), and spreads 3, 6 and 7
-       keep valid ladders.
-
-With the republication rule in the model, ``ratio_zero`` also fails on the
-ratio build. It enables spread 8 while legs 1 and 3 are valid, and the model's
-republication makes a buy and a sell decision that the current RTL does not
-make. The rest of both lists pass with the new model and testbench (72 of 72
-calendar tests, and on the ratio build every test except ``ratio_zero`` and
-the known ``rollback_overlap``).
-
-The reduced build (``dv/tb_reduced``, ``dv/tests/cases/reduced.list``) has
-not been built, because its file list ``rtl/rft_reduced.f`` is not yet in the
-repository. The testbench compares the stale map only within the build's
-instruments. ``book_ops`` still sends levels 0 to 9 and needs a condition on
-the configuration's levels before it can pass there.
+The reduced build (``rtl/rft_reduced.f``, with 16 instruments, 4 levels and 8
+spreads) runs ``dv/tests/cases/reduced.list``, and all five tests pass. The
+generator keeps its books within the configured levels, and ``book_ops``
+takes its levels from the configuration, which gives exactly the old stimulus
+on the shipped builds. The register table tests were not run on the reduced
+build.
 
 Formal proofs
 -------------
