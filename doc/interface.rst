@@ -455,8 +455,9 @@ ended are kept.
 An instrument also goes stale on a double-bit ECC error in any copy of its
 rows and on an integrity failure, and F then rises to C - 1. A write to
 ``INSTRUMENT[i]`` that clears the enable of an enabled instrument, or changes
-its channel, makes it stale in the same way, with F of the channel that it
-has after the write rising to C - 1 and any replay of it abandoned. An
+the channel of an enabled instrument, makes it stale in the same way, with F
+of the channel that it has after the write rising to C - 1 and any replay of
+it abandoned. This holds whether or not the instrument is stale already. An
 instrument that is enabled again stays stale until a snapshot recovers it. F
 and R only rise, and as C advances they are dragged up to C - 2^30 so that no
 comparison spans more than 2^31.
@@ -1088,7 +1089,9 @@ Where requests meet
    * - ``INSTRUMENT[i]`` or channel registers changed under traffic
      - the order is free for messages already received; frames already
        tagged keep the channel they had. Clearing the enable of an enabled
-       instrument or moving it to another channel makes it stale.
+       instrument or moving it to another channel makes it stale, and a job
+       of an event that ends within a few cycles of the write's response may
+       find the instrument valid or stale.
    * - a table write and a table read waiting at the same time
      - the write goes first
    * - back-to-back table writes
