@@ -463,9 +463,11 @@ both are high.
      - from ``rft_recov``: the pool walk of ``scan_instrument`` ends in this
        cycle unless a push of that instrument arrives, so the journal retires
        no entry of it
-   * - ``scan_valid``, ``scan_instrument``, ``scan_seq``, ``scan_done``
+   * - ``scan_valid``, ``scan_instrument``, ``scan_channel``, ``scan_seq``,
+       ``scan_done``
      - the journal step of a replay, and its end once the instrument's last
-       buffered entry is converted
+       buffered entry is converted. Only entries classified on
+       ``scan_channel`` are converted.
    * - ``unfail_valid``, ``unfail_instrument``
      - the back walk undid an entry that failed the integrity check
    * - ``touch_valid``, ``touch``
@@ -799,9 +801,12 @@ skips the others. The tail probe only drops a whole list when the newest
 entry is of the instrument's channel, because a foreign newest entry says
 nothing about the older ones. A checked snapshot whose frame came on a
 channel other than the instrument's, or for a disabled instrument, is
-ignored. The journal's part is to count a buffered entry from another
-channel as applied in ``journal_applied``, so that the scan of a replay never
-meets one.
+ignored. The journal scan follows the same rule. ``rft_recov`` registers the
+instrument's channel from its own table when it pops the replay, in the same
+cycle as the walk takes it, and holds it on ``scan_channel`` for the whole
+replay. The scan passes over a buffered entry of another channel like one at
+or below S, so it stays buffered and later retires into the pool, where the
+walk of the next replay skips it again.
 
 The pool also sweeps its ring at one slot per cycle, reading a second copy
 of the owner RAM. An entry that has fallen more than 2^30 behind its
@@ -842,15 +847,16 @@ Replay into the journal
 -----------------------
 
 When the pool walk of a replay has finished, ``rft_recov`` asks the book to
-scan the journal (``scan_valid`` with the instrument and S). Every buffered
-entry is linked into a chain of its instrument as it is written. The chain
-has a head, a tail and a valid flag per instrument, and every journal index
-keeps the index of the next entry in flops and that of the previous one in a
-small RAM. The scan follows the instrument's chain from its head at one entry
-per cycle, so it reads only the instrument's own buffered entries, oldest
-first. It shares the entry RAM's read port with the retirement prefetch and
-takes it first. Each buffered entry above S is held and enters the update
-pipeline as a replay in a free slot. Its outcome comes back from stage 3. An
+scan the journal (``scan_valid`` with the instrument, its channel and S).
+Every buffered entry is linked into a chain of its instrument as it is
+written. The chain has a head, a tail and a valid flag per instrument, and
+every journal index keeps the index of the next entry in flops and that of
+the previous one in a small RAM. The scan follows the instrument's chain from
+its head at one entry per cycle, so it reads only the instrument's own
+buffered entries, oldest first. It shares the entry RAM's read port with the
+retirement prefetch and takes it first. Each buffered entry above S that was
+classified on ``scan_channel`` is held and enters the update pipeline as a
+replay in a free slot. Its outcome comes back from stage 3. An
 entry that applied is marked converted, and the word that it overwrote goes
 into a RAM of its own, so that an undo can restore it. An entry that failed
 the integrity check is marked failed. The marks are flops per journal index

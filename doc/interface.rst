@@ -462,11 +462,11 @@ and R only rise, and as C advances they are dragged up to C - 2^30 so that no
 comparison spans more than 2^31.
 
 Messages of an instrument that were classified on a channel that it has left
-are never replayed on its new channel. They still go to the replay pool when
-they retire, but a replay skips every pool entry of a channel other than the
-one that the instrument has when the replay starts. The journal counts a
-buffered entry of the instrument from another channel like an applied one,
-so a snapshot is refused while such an entry is in the journal. A snapshot
+are never replayed on its new channel. A replay takes the channel that the
+instrument has when the replay starts, and skips every message of another
+channel, both in the replay pool and among the instrument's buffered entries
+in the journal. A skipped journal entry is left buffered and goes to the pool
+when it retires, where later replays skip it in the same way. A snapshot
 whose frame came on a channel other than the instrument's, or for an
 instrument that is not enabled when it is decided, is ignored.
 
@@ -493,8 +493,7 @@ instrument is:
      - refused as older than the buffered incrementals, counted
    * - S >= E
      - refused as ahead of the incrementals, counted
-   * - the journal holds an applied, held or failed entry of the instrument,
-       or a buffered one from another channel
+   * - the journal holds an applied, held or failed entry of the instrument
      - refused, counted
    * - otherwise
      - accepted

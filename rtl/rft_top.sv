@@ -210,6 +210,7 @@ module rft_top
   logic                                                      pool_closing;
   logic                                                      scan_valid;
   logic               [      RFT_INST_W-1:0]                 scan_instrument;
+  logic               [   RFT_CHANNEL_W-1:0]                 scan_channel;
   logic               [       RFT_SEQ_W-1:0]                 scan_seq;
   logic                                                      scan_done;
   logic               [      RFT_INST_W-1:0]                 unfail_instrument;
@@ -447,6 +448,7 @@ module rft_top
       .pool_closing(pool_closing),
       .scan_valid(scan_valid),
       .scan_instrument(scan_instrument),
+      .scan_channel(scan_channel),
       .scan_seq(scan_seq),
       .scan_done(scan_done),
       .mirror_read(mirror_read),
@@ -516,6 +518,7 @@ module rft_top
       .pool_closing(pool_closing),
       .scan_valid(scan_valid),
       .scan_instrument(scan_instrument),
+      .scan_channel(scan_channel),
       .scan_seq(scan_seq),
       .scan_done(scan_done),
       .counts(recov_counts)

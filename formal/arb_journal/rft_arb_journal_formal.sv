@@ -307,6 +307,7 @@ module rft_arb_journal_formal
       .redo(redo),
       .scan_valid(1'b0),
       .scan_instrument('0),
+      .scan_channel('0),
       .scan_seq('0),
       .scan_pipe_busy(1'b0),
       .scan_stopped(1'b0),

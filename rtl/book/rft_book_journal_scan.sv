@@ -1,8 +1,9 @@
 // Journal step of a replay. Every buffered entry is linked into a chain per
 // instrument as it is written, and the scan follows the replayed
 // instrument's chain one entry per cycle, holding each buffered entry above
-// the snapshot's S for the book to convert in place. The outcome of each
-// conversion comes back as a mark per journal index.
+// the snapshot's S that was classified on the replay's channel for the book
+// to convert in place. The outcome of each conversion comes back as a mark
+// per journal index.
 module rft_book_journal_scan
   import rft_pkg::*;
   import rft_book_pkg::*;
@@ -53,21 +54,22 @@ module rft_book_journal_scan
     input  rft_journal_entry_t             read_entry,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input  logic                      scan_valid,
-    input  logic     [RFT_INST_W-1:0] scan_instrument,
-    input  logic     [ RFT_SEQ_W-1:0] scan_seq,
-    input  logic                      scan_pipe_busy,
-    input  logic                      scan_stopped,
-    output logic                      scan_start,
-    output logic                      scan_finish,
-    output logic                      scan_done,
-    output logic                      convert_valid,
-    input  logic                      convert_ready,
-    output rft_msg_t                  convert,
-    output logic     [     IDX_W-1:0] convert_index,
-    input  logic                      converted_valid,
-    input  logic     [     IDX_W-1:0] converted_index,
-    input  logic                      converted_applied
+    input  logic                         scan_valid,
+    input  logic     [   RFT_INST_W-1:0] scan_instrument,
+    input  logic     [RFT_CHANNEL_W-1:0] scan_channel,
+    input  logic     [    RFT_SEQ_W-1:0] scan_seq,
+    input  logic                         scan_pipe_busy,
+    input  logic                         scan_stopped,
+    output logic                         scan_start,
+    output logic                         scan_finish,
+    output logic                         scan_done,
+    output logic                         convert_valid,
+    input  logic                         convert_ready,
+    output rft_msg_t                     convert,
+    output logic     [        IDX_W-1:0] convert_index,
+    input  logic                         converted_valid,
+    input  logic     [        IDX_W-1:0] converted_index,
+    input  logic                         converted_applied
 );
 
   localparam int unsigned DEPTH = CFG.journal_depth;
@@ -151,28 +153,29 @@ module rft_book_journal_scan
   // scan_last otherwise. The head never retires an entry of the chain that
   // the scan has not finished with or whose conversion is still in the
   // pipeline, so none of them can leave for the pool.
-  logic                                  scan_running;
-  logic     [ RFT_INST_W-1:0]            scan_inst;
-  logic     [INST_ADDR_W-1:0]            scan_inst_index;
-  logic     [  RFT_SEQ_W-1:0]            scan_floor;
-  logic     [      IDX_W-1:0]            scan_last;
-  logic     [    COUNT_W-1:0]            scan_ahead;
-  logic                                  scan_more;
-  logic                                  scan_inflight;
-  logic     [      IDX_W-1:0]            scan_inflight_index;
-  logic                                  scan_match;
-  logic                                  scan_hold;
-  logic     [      IDX_W-1:0]            scan_hold_index;
-  rft_msg_t                              scan_hold_msg;
-  logic     [    COUNT_W-1:0]            scan_finished;
-  logic                                  scan_retired;
-  logic                                  front_unscanned;
-  logic     [CONVERT_LAT-1:0]            convert_pending;
-  logic     [CONVERT_LAT-1:0][IDX_W-1:0] convert_pending_index;
-  logic                                  convert_taken;
-  logic                                  front_converting;
-  logic     [      DEPTH-1:0]            converted;
-  logic     [      DEPTH-1:0]            convert_failed;
+  logic                                    scan_running;
+  logic     [   RFT_INST_W-1:0]            scan_inst;
+  logic     [RFT_CHANNEL_W-1:0]            scan_own_channel;
+  logic     [  INST_ADDR_W-1:0]            scan_inst_index;
+  logic     [    RFT_SEQ_W-1:0]            scan_floor;
+  logic     [        IDX_W-1:0]            scan_last;
+  logic     [      COUNT_W-1:0]            scan_ahead;
+  logic                                    scan_more;
+  logic                                    scan_inflight;
+  logic     [        IDX_W-1:0]            scan_inflight_index;
+  logic                                    scan_match;
+  logic                                    scan_hold;
+  logic     [        IDX_W-1:0]            scan_hold_index;
+  rft_msg_t                                scan_hold_msg;
+  logic     [      COUNT_W-1:0]            scan_finished;
+  logic                                    scan_retired;
+  logic                                    front_unscanned;
+  logic     [  CONVERT_LAT-1:0]            convert_pending;
+  logic     [  CONVERT_LAT-1:0][IDX_W-1:0] convert_pending_index;
+  logic                                    convert_taken;
+  logic                                    front_converting;
+  logic     [        DEPTH-1:0]            converted;
+  logic     [        DEPTH-1:0]            convert_failed;
 
   assign scan_inst_index = scan_inst[INST_ADDR_W-1:0];
   assign scan_index = (scan_ahead != '0) ? chain_next[scan_last] : chain_head[scan_inst_index];
@@ -182,9 +185,14 @@ module rft_book_journal_scan
   // A new scan waits for the conversions of a cancelled one to leave the
   // pipeline, so that none of their outcomes can stop it
   assign scan_start = scan_valid && !scan_running && !scan_done && (convert_pending == '0);
+
+  // An entry classified on a channel that the instrument has since left is
+  // passed over like one at or below S. It goes to the pool when it retires,
+  // and the walk of a later replay passes over it there too.
   assign scan_match = scan_inflight && (read_entry.cls.msg.instrument[RFT_INST_W-1:0] == scan_inst) &&
-      (read_entry.kind == RFT_JOURNAL_BUFFERED) && !converted[scan_inflight_index] &&
-      !convert_failed[scan_inflight_index] && rft_seq_lt(
+      (read_entry.kind == RFT_JOURNAL_BUFFERED) && (read_entry.cls.channel == scan_own_channel) &&
+      !converted[scan_inflight_index] && !convert_failed[scan_inflight_index] &&
+      rft_seq_lt(
       scan_floor, read_entry.cls.msg.seq, CFG.seq_width
   );
   assign scan_finished = scan_ahead - COUNT_W'(scan_hold) - COUNT_W'(scan_inflight);
@@ -216,6 +224,7 @@ module rft_book_journal_scan
       scan_running <= 1'b0;
       scan_done <= 1'b0;
       scan_inst <= '0;
+      scan_own_channel <= '0;
       scan_floor <= '0;
       scan_last <= '0;
       scan_ahead <= '0;
@@ -234,6 +243,7 @@ module rft_book_journal_scan
       if (scan_start) begin
         scan_running <= 1'b1;
         scan_inst <= scan_instrument;
+        scan_own_channel <= scan_channel;
         scan_floor <= scan_seq;
         scan_ahead <= '0;
         scan_hold <= 1'b0;
@@ -286,6 +296,13 @@ module rft_book_journal_scan
   end
 
 `ifndef SYNTHESIS
+  // Channel of the held entry, kept for the checks only
+  logic [RFT_CHANNEL_W-1:0] scan_hold_channel;
+
+  always_ff @(posedge clk) begin
+    if (scan_inflight && scan_match) scan_hold_channel <= read_entry.cls.channel;
+  end
+
   // Chains leave in journal order from both ends
   property chain_retire_at_head;
     @(posedge clk) disable iff (!rst_n)
@@ -301,6 +318,9 @@ module rft_book_journal_scan
     @(posedge clk) disable iff (!rst_n)
         scan_inflight |-> read_entry.cls.msg.instrument[RFT_INST_W-1:0] == scan_inst;
   endproperty
+  property convert_own_channel;
+    @(posedge clk) disable iff (!rst_n) convert_valid |-> scan_hold_channel == scan_own_channel;
+  endproperty
   property retire_passed_entries;
     @(posedge clk) disable iff (!rst_n) scan_retired && scan_running |-> scan_ahead != '0;
   endproperty
@@ -309,6 +329,7 @@ module rft_book_journal_scan
   assert property (no_append_during_unwind);
   assert property (scan_reads_own_chain);
   assert property (retire_passed_entries);
+  assert property (convert_own_channel);
 `endif
 
 endmodule

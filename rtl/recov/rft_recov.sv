@@ -63,19 +63,20 @@ module rft_recov
     input  logic                                   unfail_valid,
     input  logic             [     RFT_INST_W-1:0] unfail_instrument,
 
-    output logic                         snap_write_valid,
-    input  logic                         snap_write_ready,
-    output snap_write_t                  snap_write,
-    output logic                         replay_valid,
-    input  logic                         replay_ready,
-    output rft_cls_t                     replay,
-    input  logic                         pool_push_valid,
-    input  rft_cls_t                     pool_push,
-    output logic                         pool_closing,
-    output logic                         scan_valid,
-    output logic        [RFT_INST_W-1:0] scan_instrument,
-    output logic        [ RFT_SEQ_W-1:0] scan_seq,
-    input  logic                         scan_done,
+    output logic                            snap_write_valid,
+    input  logic                            snap_write_ready,
+    output snap_write_t                     snap_write,
+    output logic                            replay_valid,
+    input  logic                            replay_ready,
+    output rft_cls_t                        replay,
+    input  logic                            pool_push_valid,
+    input  rft_cls_t                        pool_push,
+    output logic                            pool_closing,
+    output logic                            scan_valid,
+    output logic        [   RFT_INST_W-1:0] scan_instrument,
+    output logic        [RFT_CHANNEL_W-1:0] scan_channel,
+    output logic        [    RFT_SEQ_W-1:0] scan_seq,
+    input  logic                            scan_done,
 
     output rft_recov_counts_t counts
 );
@@ -352,6 +353,7 @@ module rft_recov
   // Replay of one instrument at a time, from the pool and then from the journal
   replay_state_e                     replay_state;
   logic          [   RFT_INST_W-1:0] replay_instrument;
+  logic          [RFT_CHANNEL_W-1:0] replay_channel;
   logic          [    RFT_SEQ_W-1:0] replay_seq;
   logic                              scan_lost;
   logic                              replay_begin;
@@ -382,16 +384,19 @@ module rft_recov
   // that cycle finds the replay gone and is ignored.
   assign scan_valid = replay_state == REPLAY_JOURNAL;
   assign scan_instrument = replay_instrument;
+  assign scan_channel = replay_channel;
   assign scan_seq = replay_seq;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       replay_state <= REPLAY_IDLE;
       replay_instrument <= '0;
+      replay_channel <= '0;
       replay_seq <= '0;
     end else begin
       if (queue_pop) begin
         replay_instrument <= queue_head.instrument;
+        replay_channel <= channel_of(queue_head.instrument);
         replay_seq <= queue_head.seq;
       end
       case (replay_state)

@@ -89,6 +89,7 @@ module tb_book;
   logic [RFT_INST_W-1:0] unfail_instrument;
   logic scan_valid = 1'b0;
   logic [RFT_INST_W-1:0] scan_instrument = '0;
+  logic [RFT_CHANNEL_W-1:0] scan_channel = '0;
   logic [31:0] scan_seq = '0;
   logic scan_done;
   logic [SLOTS-1:0] mirror_read = '0;
@@ -159,6 +160,7 @@ module tb_book;
       .pool_closing(1'b0),
       .scan_valid(scan_valid),
       .scan_instrument(scan_instrument),
+      .scan_channel(scan_channel),
       .scan_seq(scan_seq),
       .scan_done(scan_done),
       .mirror_read(mirror_read),
@@ -241,6 +243,7 @@ module tb_book;
   int rollback_lines[$];
   int scans_done = 0;
   int conversions = 0;
+  int converted_seqs[$];
   int redo_count = 0;
   int rewind_count = 0;
   int touch_count = 0;
@@ -568,7 +571,8 @@ module tb_book;
       fail("pool_push without retire");
     end
 
-    // The journal scan of a replay converts the instrument's buffered entries above S in order
+    // The journal scan of a replay converts the instrument's buffered entries above S that
+    // were classified on the replay's channel, in order
     if (scan_done) begin
       int i = int'(scan_instrument);
       scans_done++;
@@ -576,6 +580,7 @@ module tb_book;
         rft_level_t saved;
         row_t row;
         if (journal[j].kind != RFT_JOURNAL_BUFFERED || int'(journal[j].entry.msg.instrument) != i ||
+            journal[j].entry.channel != scan_channel ||
             !rft_seq_lt(scan_seq, journal[j].entry.msg.seq, 32))
           continue;
         row = book[i][journal[j].entry.msg.side];
@@ -832,6 +837,13 @@ module tb_book;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Conversions that the book takes, in order
+  always @(posedge clk) begin
+    if (rst_n && dut.convert_valid && dut.convert_ready) begin
+      converted_seqs.push_back(int'(dut.convert.seq));
+    end
+  end
+
   always @(negedge clk) begin
     if (rst_n) begin
       monitor();
@@ -1066,6 +1078,7 @@ module tb_book;
     clear_tallies();
     scans_done = 0;
     conversions = 0;
+    converted_seqs.delete();
     retired = 0;
     pool_pushes = 0;
     repeat (3) @(negedge clk);
@@ -1777,10 +1790,11 @@ module tb_book;
   endtask
 
   // The last step of a replay converts the instrument's buffered entries in the journal
-  task automatic replay_scan(int instrument, int seq);
+  task automatic replay_scan(int instrument, int channel, int seq);
     int guard = 0;
     int scans_before = scans_done;
     scan_instrument = RFT_INST_W'(instrument);
+    scan_channel = RFT_CHANNEL_W'(channel);
     scan_seq = 32'(seq);
     scan_valid = 1'b1;
     while (scans_done == scans_before && guard < 2000) begin
@@ -1811,7 +1825,7 @@ module tb_book;
     wait_idle();
     snapshot(3, ladder(BID, 100, 5), ladder(ASK, 120, 5), int'(first.msg.seq));
     wait_idle();
-    replay_scan(3, int'(first.msg.seq));
+    replay_scan(3, 3, int'(first.msg.seq));
     if (conversions != 3) fail($sformatf("%0d entries converted, expected 3", conversions));
     stale[3] = 1'b0;
     check_all_mirrors();
@@ -1831,7 +1845,7 @@ module tb_book;
     wait_idle();
     snapshot(3, ladder(BID, 80, 4), ladder(ASK, 140, 4), 0);
     wait_idle();
-    replay_scan(3, 0);
+    replay_scan(3, 3, 0);
     stale[3] = 1'b0;
     retired_before = retired;
     pushes_before = pool_pushes;
@@ -1848,7 +1862,7 @@ module tb_book;
     wait_idle();
     snapshot(3, ladder(BID, 80, 4), ladder(ASK, 140, 4), 0);
     wait_idle();
-    replay_scan(3, 0);
+    replay_scan(3, 3, 0);
     retired_before = retired;
     pushes_before = pool_pushes;
     end_frame(0);
@@ -1856,6 +1870,65 @@ module tb_book;
     if (retired != retired_before + 2 || pool_pushes != pushes_before + 2)
       fail("converted entries of a stale instrument retired as final");
     stale[3] = 1'b0;
+    end_test();
+  endtask
+
+  // Buffered entries of one instrument from channels 1 and 3, replayed on channel 3
+  task automatic test_journal_replay_channel();
+    rft_cls_t first;
+    int expected_seqs[$];
+    int foreign = 0;
+    int retired_before;
+    int pushes_before;
+    begin_test("journal_replay_channel");
+    snapshot(3, ladder(BID, 100, 6), ladder(ASK, 120, 6));
+    wait_idle();
+
+    // Quantity changes only, so that every conversion is valid in any subset
+    stale[3] = 1'b1;
+    first = make_cls(RFT_OP_DELETE, 3, BID, 0, 0, 0);
+    send(first);
+    for (int n = 0; n < 6; n++) begin
+      int side = n % 2;
+      int level = n / 2;
+      rft_cls_t c = make_cls(RFT_OP_CHANGE, 3, side, level,
+                             (side == BID) ? 100 - 2 * level : 120 + 2 * level, 30 + n);
+      if (n % 3 == 1) begin
+        c.channel = RFT_CHANNEL_W'(1);
+        foreign++;
+      end else begin
+        expected_seqs.push_back(int'(c.msg.seq));
+      end
+      send(c);
+    end
+    wait_idle();
+    snapshot(3, ladder(BID, 100, 6), ladder(ASK, 120, 6), int'(first.msg.seq));
+    wait_idle();
+    replay_scan(3, 3, int'(first.msg.seq));
+    if (conversions != expected_seqs.size())
+      fail($sformatf("%0d entries converted in the model, expected %0d", conversions,
+                     expected_seqs.size()));
+    if (converted_seqs.size() != expected_seqs.size())
+      fail($sformatf("%0d entries converted by the book, expected %0d", converted_seqs.size(),
+                     expected_seqs.size()));
+    else
+      foreach (expected_seqs[k]) begin
+        if (converted_seqs[k] != expected_seqs[k])
+          fail($sformatf("conversion %0d has seq %0d, expected %0d", k, converted_seqs[k],
+                         expected_seqs[k]));
+      end
+    stale[3] = 1'b0;
+    check_all_mirrors();
+    check_master();
+
+    // The entries from channel 1 and the one at S go to the pool, the converted ones retire
+    retired_before = retired;
+    pushes_before = pool_pushes;
+    end_frame(0);
+    wait_idle();
+    if (retired != retired_before + 7 || pool_pushes != pushes_before + foreign + 1)
+      fail($sformatf("%0d retired, %0d pool pushes, expected 7 and %0d", retired - retired_before,
+                     pool_pushes - pushes_before, foreign + 1));
     end_test();
   endtask
 
@@ -1884,6 +1957,7 @@ module tb_book;
     test_held();
     test_table_channel();
     test_journal_replay();
+    test_journal_replay_channel();
     test_random(1, 3000);
     test_random(2, 3000);
     test_random(3, 3000);
