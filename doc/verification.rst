@@ -493,6 +493,27 @@ make. The rest of both lists pass with the new model and testbench (72 of 72
 calendar tests, and on the ratio build every test except ``ratio_zero`` and
 the known ``rollback_overlap``).
 
+The journal scan of a replay converts only the buffered entries that were
+classified on the instrument's channel at the replay's start, like the pool
+walk. The book unit test ``journal_replay_channel`` buffers six quantity
+changes of instrument 3 in one open frame, two of them classified on channel
+1 and four on channel 3, and replays on channel 3. The book must take exactly
+the four channel 3 entries, in order, its rows must match the testbench's
+model, and after a good end the two channel 1 entries and the entry at S must
+go to the pool. On a copy of the RTL without the channel condition in the
+scan, the new assertion in ``rft_book_journal_scan`` fails in this test, and
+with that assertion also removed the test fails on its own check (6 entries
+converted, 4 expected). With the change, the book unit testbench passes 17 of
+17 tests, ``arb_journal`` (order and reach), ``book_ops`` and ``sva_book``
+pass, and the recovery tests of both lists (``startup`` and every test named
+after snapshots, replays, recovery, gaps, expiry, conversion, staleness, ECC,
+``inst_disable``, random traffic or stress, 39 per build) pass except
+``inst_disable``. That test fails on both builds with the model's book of
+instrument 9 differing from the generator's after its move to channel 3. It
+fails with the same three errors on the ratio build of the commit before the
+change, and the calendar build of that commit was not run. The other proofs
+and top-level tests were not run with this change.
+
 The reduced build (``dv/tb_reduced``, ``dv/tests/cases/reduced.list``) has
 not been built, because its file list ``rtl/rft_reduced.f`` is not yet in the
 repository. The testbench compares the stale map only within the build's
