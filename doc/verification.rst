@@ -510,8 +510,8 @@ after snapshots, replays, recovery, gaps, expiry, conversion, staleness, ECC,
 ``inst_disable``, random traffic or stress, 39 per build) pass except
 ``inst_disable``. That test fails on both builds with the model's book of
 instrument 9 differing from the generator's after its move to channel 3. It
-fails with the same three errors on the ratio build of the commit before the
-change, and the calendar build of that commit was not run. The other proofs
+fails with the same errors on both builds of the commit before the change
+(two on the calendar build, three on the ratio build). The other proofs
 and top-level tests were not run with this change.
 
 The reduced build (``dv/tb_reduced``, ``dv/tests/cases/reduced.list``) has
