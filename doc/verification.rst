@@ -479,6 +479,18 @@ measured) and within 3 cycles in the other three tests. The whole calendar
 list (77 of 77) and the whole ratio list (77 of 77) pass as well, so the
 known failures list is empty.
 
+The journal scan of a replay converts only the buffered entries that were
+classified on the instrument's channel at the replay's start, like the pool
+walk. The book unit test ``journal_replay_channel`` buffers six quantity
+changes of instrument 3 in one open frame, two of them classified on channel
+1 and four on channel 3, and replays on channel 3. The book must take exactly
+the four channel 3 entries, in order, its rows must match the testbench's
+model, and after a good end the two channel 1 entries and the entry at S must
+go to the pool. On a copy of the RTL without the channel condition in the
+scan, the new assertion in ``rft_book_journal_scan`` fails in this test, and
+with that assertion also removed the test fails on its own check (6 entries
+converted, 4 expected).
+
 The reduced build (``rtl/rft_reduced.f``, with 16 instruments, 4 levels and 8
 spreads) runs ``dv/tests/cases/reduced.list``, and all five tests pass. The
 generator keeps its books within the configured levels, and ``book_ops``
