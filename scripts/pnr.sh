@@ -30,8 +30,8 @@ if ! flow_make synth; then
 fi
 
 # Die size
-# Every unit has the register block on its ports (over 13,000 pins), so the die is sized for
-# the pins as well as for the cells. Pins go 1 track apart on two layers each way.
+# The die is sized for the pins as well as for the cells, because some units have over a
+# thousand ports. Pins go 1 track apart on two layers each way.
 read -r pins area < <(python3 - "$results/1_2_yosys.v" "$work/reports/asap7/$unit/base/synth_stat.txt" <<'PY'
 import re, sys
 netlist = open(sys.argv[1]).read()

@@ -12,18 +12,10 @@ RFT_UNIT ?= rft_rx
 # gives 29,941 cells against 41,408 at full size.
 RFT_CFG_rft_arb = '{instruments:256,levels:10,spreads:64,channels:2,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:256,pool_depth:1024,window_depth:128,staging_depth:64,line_queue_depth:256,decision_queue_depth:16,tag_width:8,seq_width:32}
 
-# Sixteen instruments and four spreads. Every instrument, spread and threshold register is
-# another copy of the same write and read logic, while the counters, the AXI4-Lite path and
-# the banked read mux keep their full size. Synthesis gives 29,336 cells against 97,714, and
-# 12,324 of them are buffers that drive register outputs which are constant at this size.
-# Every output bit of the register block still needs a driver, a tie cell or a flop, and a
-# port buffer, so the unit is placed at this size but not routed.
-RFT_CFG_rft_csr = '{instruments:16,levels:10,spreads:4,channels:4,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:256,pool_depth:1024,window_depth:128,staging_depth:64,line_queue_depth:256,decision_queue_depth:16,tag_width:8,seq_width:32}
-
 # Four levels instead of ten for the array. The cells, the merge and the walks keep their
-# per-level logic, only their number shrinks. This is still 86,302 cells after synthesis
-# (measured with 16 spreads), 27,153 of them flops of rows that keep the ten-level width, so
-# the array is not routed on this machine.
+# per-level logic, only their number shrinks. A plain Yosys synthesis of the unit at this size
+# still gives 33,658 flops, most of them ladder state passed from cell to cell, so the array is
+# not routed on this machine.
 RFT_CFG_rft_syst = '{instruments:256,levels:4,spreads:64,channels:4,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:256,pool_depth:1024,window_depth:128,staging_depth:64,line_queue_depth:256,decision_queue_depth:16,tag_width:8,seq_width:32}
 
 # The per-unit value can be overridden from the environment, for example to size a run
@@ -77,8 +69,9 @@ export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Placement without the timing-driven and routability-driven passes of global placement,
-# because those passes take longer than an hour on units with the register block at their
-# ports. Fanout and timing repair still run after global placement.
+# because those passes took longer than an hour when every unit had the whole register block
+# at its ports. They have not been tried since the tables moved into their units. Fanout and
+# timing repair still run after global placement.
 export GPL_TIMING_DRIVEN = 0
 export GPL_ROUTABILITY_DRIVEN = 0
 
