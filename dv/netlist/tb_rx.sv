@@ -4,36 +4,40 @@ module tb_rx;
   localparam int unsigned CHANNEL = 0;
   localparam int unsigned INCR_PORT = 5000;
 
-  // Bit positions in the flat register block and message ports
-  localparam int unsigned REGS_W = 13429;
-  localparam int unsigned CHANNEL_ENABLE_LSB = 13425;
-  localparam int unsigned INCR_PORT_LSB = 13361;
-  localparam int unsigned DURATION_LIMIT_LSB = 13121;
-  localparam int unsigned INST_ENABLE_LSB = 12864;
+  // Bit positions in the flat control and table request ports
+  localparam int unsigned CTRL_W = 276;
+  localparam int unsigned CHANNEL_ENABLE_LSB = 272;
+  localparam int unsigned INCR_PORT_LSB = 208;
+  localparam int unsigned DURATION_LIMIT_LSB = 0;
+  localparam int unsigned TABLE_REQ_W = 50;
   localparam int unsigned INSTRUMENTS = 256;
 
-  logic              clk = 1'b0;
-  logic              rst_n;
-  logic [REGS_W-1:0] regs;
-  logic [      63:0] s_axis_tdata;
-  logic [       7:0] s_axis_tkeep;
-  logic              s_axis_tvalid;
-  logic              s_axis_tready;
-  logic              s_axis_tlast;
-  logic              s_axis_tuser;
+  logic                   clk = 1'b0;
+  logic                   rst_n;
+  logic [     CTRL_W-1:0] ctrl;
+  logic                   table_req_valid;
+  logic [TABLE_REQ_W-1:0] table_req;
+  logic [           63:0] s_axis_tdata;
+  logic [            7:0] s_axis_tkeep;
+  logic                   s_axis_tvalid;
+  logic                   s_axis_tready;
+  logic                   s_axis_tlast;
+  logic                   s_axis_tuser;
 
-  logic              msg_valid;
-  logic [     130:0] msg;
-  logic              start_valid;
-  logic [       9:0] start;
-  logic              end_valid;
-  logic [      13:0] frame_end;
-  logic [       3:0] counts;
+  logic                   msg_valid;
+  logic [          130:0] msg;
+  logic                   start_valid;
+  logic [            9:0] start;
+  logic                   end_valid;
+  logic [           13:0] frame_end;
+  logic [            3:0] counts;
 
   rft_rx u_rx (
       .clk(clk),
       .rst_n(rst_n),
-      .regs(regs),
+      .ctrl(ctrl),
+      .table_req_valid(table_req_valid),
+      .table_req(table_req),
       .s_axis_tdata(s_axis_tdata),
       .s_axis_tkeep(s_axis_tkeep),
       .s_axis_tvalid(s_axis_tvalid),
@@ -51,13 +55,12 @@ module tb_rx;
 
   always #1.28 clk = ~clk;
 
-  // Register block
+  // Control fields
   initial begin
-    regs = '0;
-    regs[CHANNEL_ENABLE_LSB+CHANNEL] = 1'b1;
-    regs[INCR_PORT_LSB+16*CHANNEL+:16] = 16'(INCR_PORT);
-    regs[DURATION_LIMIT_LSB+:16] = 16'd256;
-    regs[INST_ENABLE_LSB+:INSTRUMENTS] = '1;
+    ctrl = '0;
+    ctrl[CHANNEL_ENABLE_LSB+CHANNEL] = 1'b1;
+    ctrl[INCR_PORT_LSB+16*CHANNEL+:16] = 16'(INCR_PORT);
+    ctrl[DURATION_LIMIT_LSB+:16] = 16'd256;
   end
 
   // Checks
@@ -126,11 +129,23 @@ module tb_rx;
     s_axis_tkeep = '0;
     s_axis_tlast = 1'b0;
     s_axis_tuser = 1'b0;
+    table_req_valid = 1'b0;
+    table_req = '0;
     rst_n = 1'b0;
     repeat (8) @(negedge clk);
     rst_n = 1'b1;
     out_of_reset = 1'b1;
     repeat (4) @(negedge clk);
+
+    // Every instrument enabled on the test channel through the table port: write,
+    // instrument table, index, word 0, enable bit 8 and channel, strobes of bytes 0 and 1
+    for (int unsigned i = 0; i < INSTRUMENTS; i++) begin
+      table_req_valid = 1'b1;
+      table_req = {1'b1, 2'd0, 8'(i), 3'd0, 32'h100 | 32'(CHANNEL), 4'b0011};
+      @(negedge clk);
+      table_req_valid = 1'b0;
+      @(negedge clk);
+    end
 
     while ($fscanf(
         beats_file, "%d %d %h %h\n", valid, last, keep, data
