@@ -112,22 +112,28 @@ specification.
 
 | figure | target | calendar build | ratio build |
 | --- | --- | --- | --- |
-| first decision beat after the end-of-event message's last byte, array idle | 20 (24 ratio) cycles | 16 (mostly 14; 17 in `reset_mid`) | 16 (18 in `tag_reuse`, `event_span` and `ladder_race`, 20 in `reset_mid`) |
+| first decision beat after the end-of-event message's last byte, array idle | 20 (24 ratio) cycles | 17 (mostly 14; 16 in `event_span` and `tag_reuse`, 17 in `ladder_race`) | 19 (mostly 16; 18 in `event_span` and `tag_reuse`, 19 in `ladder_race`) |
 | every decision of an event on a leg in three spreads, both sides firing (`fanout3`) | 20 (24 ratio) cycles | 19 | 21 |
-| recomputed ladder readable with its new version | 48 cycles | 38 | 39 |
+| recomputed ladder readable with its new version | 48 cycles | 37 | 39 |
 | retract beat after the bad frame's `tlast` beat, `tready` high | 4 cycles | 3 | 3 |
 | retracts lost during 5,000 cycles of `tready` low with bad frames on both lines (`retract_stall`) | none | none | none |
-| instrument with 256 buffered incrementals valid after its snapshot's last message (`replay256`) | 600 cycles | 285 | 290 |
-| 64 snapshots back to back, four instruments with 256 buffered incrementals each (`snap64`) | 600 cycles, no frame dropped | 299, 539, 772, 961; none dropped | 298, 538, 771, 960; none dropped |
+| instrument with 256 buffered incrementals valid after its snapshot's last message (`replay256`) | 600 cycles | 290 | 290 |
+| 64 snapshots back to back, four instruments with 256 buffered incrementals each (`snap64`) | 600 cycles, no frame dropped | 297, 517, 730, 926; none dropped | 297, 517, 730, 930; none dropped |
 | input loss and coalesced jobs at line rate, three spreads per leg (`line_rate`, `ratio_line_rate`) | 0 and 0 | 0 and 0 | 0 and 0 |
 | 16 spreads on one leg at line rate (`fanout16`) | no loss, coalescing counted | 0 lost, 5,358 coalesced | 0 lost, 5,358 coalesced |
+| register table access answered after its last handshake (`table_order`, 4,738 accesses, and the other table tests under traffic) | 8 cycles | 6 | 6 |
 
-`make test` runs 425 tests. 424 pass, and the one run listed in
-`dv/tests/cases/known_failures.txt` fails as known (see known issues): the
-reference model's self-check (217), the register header check (5), the unit
-testbenches of `rft_book` (14) and `rft_syst` (45), the calendar build's
-top-level list (72 runs, all pass) and the ratio build's (72 runs, 1 known
-failure). Each suite prints one line per test and a closing `N passed, N
+`reset_mid` measures 23 cycles (28 in the ratio build) for its first
+events after the reset, against 17 (20) before the tables moved. After the
+reset the test writes the spread table again, and each write now queues its
+spread for recomputation, so the array is not idle then. That this is the
+cause was not traced cycle by cycle, and the test does not enforce the bound.
+
+`make test` runs 467 tests and all pass, with
+`dv/tests/cases/known_failures.txt` empty: the reference model's self-check
+(235), the register header check (5), the unit testbenches of `rft_book`
+(17) and `rft_syst` (51), and the top-level lists of the calendar build (77),
+the ratio build (77) and the reduced build (5). Each suite prints one line per test and a closing `N passed, N
 failed` line. The decision scoreboard matches every live decision of the
 block to one decision of the reference model. A copy of the RTL whose
 `rft_dec` sends one decision twice fails `startup`, `book_ops`, `random`,
