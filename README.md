@@ -146,8 +146,8 @@ in `dv/tests/cases/coverage_exclusions`):
 
 | build | lines | branches | cover-point bins hit |
 | --- | --- | --- | --- |
-| calendar | 484 of 485 (99.8%) | 1,224 of 1,284 (95.3%) | 92 of 95 |
-| ratio | 500 of 501 (99.8%) | 1,242 of 1,310 (94.8%) | 88 of 91, 4 excluded |
+| calendar | 507 of 507 (100%) | 1,270 of 1,307 (97.2%) | 92 of 95 |
+| ratio | 523 of 523 (100%) | 1,287 of 1,333 (96.5%) | 88 of 91, 4 excluded |
 
 The target is 90% of lines and branches. The three bins not hit (line queue
 overflow on A and on B, and a snapshot frame dropped for lack of room) are
