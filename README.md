@@ -229,19 +229,22 @@ changes, so its time against the half-hour aim is not known.
 Synthesis before placement, measured by `make synth` (Yosys and ABC on ASAP7
 RVT cells at the slow corner, each unit of the calendar build on its own, RAM
 arrays as macro black boxes, then OpenROAD `repair_design` and timing against
-2.56 ns with a quarter of the period assumed outside each unit port). Nets of
-thousands of loads are left unbuffered before placement, so these figures
-overstate the problem where such a net is on the path.
+2.56 ns with a quarter of the period assumed outside each unit port, except
+where the row says otherwise). Nets of thousands of loads are left
+unbuffered before placement, so these figures overstate the problem where
+such a net is on the path. `make synth` now reads the port budget of
+`syn/rft.sdc` (half of the period less a 256 ps route and skew reserve on
+each side of a unit port), and only `rft_csr` has been synthesized with it.
 
 | unit | cells | worst slack (ps) | RTL |
 | --- | --- | --- | --- |
 | rft_rx | 5,081 | -775 | before the checksum reset |
-| rft_arb | 30,183 | -759 | current |
+| rft_arb | 30,183 | -759 | before the table move and the drain order |
 | rft_book | 151,264 | -15,215 | before the journal chain |
 | rft_recov | 65,379 | -3,947 | before the replay queue and the journal chain |
 | rft_syst | 322,893 | -710 | before the event-state change |
-| rft_dec | 40,922 | -48,042 | current |
-| rft_csr | 86,969 | -1,737 | current |
+| rft_dec | 40,922 | -48,042 | before the table move |
+| rft_csr | 9,975 | -1,054 | current, with the `syn/rft.sdc` budget (86,969 cells and -1,737 ps before the tables moved out) |
 
 The worst `rft_book` path is now ten cells from a row-select register with
 1,283 unbuffered loads (before the rework it was 26 cells of logic through
@@ -249,11 +252,13 @@ the read-modify-write loop, at -9,449 ps). The worst `rft_dec` path ends at
 the bank write enable of the ladder result RAM, driven from `tail_valid`
 without buffering. The earlier table gave -2,501 ps for `rft_dec`, which was
 its decision admission path from `m_axis_dec_tready`, not its worst path. On
-the current RTL that path has +600 ps, because the candidates are now loaded
+the RTL before the table move that path had +600 ps, because the candidates are now loaded
 into free slots and the admission only marks them valid. The worst `rft_arb`
 path ends at the write enable of the line A queue RAM from `a_end`, also
 unbuffered, and its worst path to a flop has -89 ps. The earlier -622 ps was
-that flop figure.
+that flop figure. The worst `rft_csr` path starts at the counter bank's read
+address register, whose fan-out of about 450 loads is left unbuffered before
+placement; the table access paths have about +1,000 ps or more.
 
 Placed timing, measured by `make pnr-place` (OpenROAD-flow-scripts on ASAP7,
 each unit of the calendar build on its own at full size, RAMs over 4,096 bits
@@ -261,14 +266,14 @@ on the register-file macros, floorplan, global placement, `repair_design`,
 detailed placement and `repair_timing`, setup at the slow corner against
 2.56 ns with a quarter of the period outside each unit port). Logic depth
 counts the cells of the worst path other than buffers and inverters. These
-runs predate the latest RTL of each unit but `rft_csr`.
+runs predate the table move and the latest RTL of every unit.
 
 | unit | worst slack WC (ps) | logic depth | cells | RTL |
 | --- | --- | --- | --- | --- |
 | rft_rx | +948.9 | 15 | 7,716 | before the checksum reset |
 | rft_arb | -2.8 | 28 | 45,262 | before the classifier rework |
 | rft_dec | +279.3 after `repair_design`; detailed placement failed | 11 | 86,447 | before the decision queue change |
-| rft_csr | +223.9 (reset recovery; worst data path about +1,000) | 0 | 128,135 | current |
+| rft_csr | +223.9 (reset recovery; worst data path about +1,000) | 0 | 128,135 | before the table move |
 
 The detailed placement failure of `rft_dec` (DPL-0036) came from the tie
 cells of macro write masks tied high, and the RAM wrapper now drives the
