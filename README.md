@@ -258,7 +258,9 @@ path ends at the write enable of the line A queue RAM from `a_end`, also
 unbuffered, and its worst path to a flop has -89 ps. The earlier -622 ps was
 that flop figure. The worst `rft_csr` path starts at the counter bank's read
 address register, whose fan-out of about 450 loads is left unbuffered before
-placement; the table access paths have about +1,000 ps or more.
+placement. Its worst path that crosses the unit boundary is -430.1 ps, from
+the owners' table answer on `table_rsp_valid` straight to `s_axil_rvalid`,
+which the port budget of both sides leaves no time for (see known issues).
 
 Placed timing, measured by `make pnr-place` (OpenROAD-flow-scripts on ASAP7,
 each unit of the calendar build on its own at full size, RAMs over 4,096 bits
@@ -458,7 +460,10 @@ decision within the specification's bounds, and none hangs the block.
   flops (29,971 before the spread table and the job's definition moved in).
 - A table access holds the AXI4-Lite response path combinational from the
   owning unit's one-cycle answer to `bvalid` or `rvalid`, because a read
-  that waits behind a write would otherwise miss the 8-cycle bound. A new
+  that waits behind a write would otherwise miss the 8-cycle bound. Under
+  the port budget of `syn/rft.sdc` this input-to-output path misses by
+  430.1 ps in `make synth` of `rft_csr`. Registering the response would
+  need a 9-cycle bound or owners that answer in fewer than 3 cycles. A new
   write is taken only after the previous write response has been accepted,
   so back-to-back writes take 3 cycles each instead of 2.
 - An instrument disabled on one channel, moved while disabled and enabled
