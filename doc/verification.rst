@@ -780,19 +780,17 @@ it fails if a survivor is not waived or a row could not be judged. A survivor
 gets a new test or an equivalence proof (eqy or mcy). At most two may be
 waived, each with its reason in the table.
 
-A clean-clone run of ``.ci/run`` on eight cores (``make mutants`` with six
-slots, 1,765 s) judged all 30 rows: 28 faults were killed, 9 of them through
-an assertion and 2 through the cycle watchdog, and m06 and m37 survived as
-waived. The next clean-clone run, after the fix of the snapshot start race,
-judged 29 rows with the same outcomes in 1,420 s. It reported m14 as a line
-gone, because the formatter had realigned the spacing inside its line. The
-runner now ignores spacing within a line, and m14 was then run on its own
-and killed. The table below gives that run and m14's own run, with the line
-numbers of the current RTL, which the runner found by following each row's
-old text from the commit named in the table. Row m09 left the table when
+The last clean-clone run of ``.ci/run`` on eight cores (``make mutants``
+with six slots, 1,050 s) judged all 30 rows on the RTL after the table move:
+28 faults were killed, 10 of them through an assertion and 2 through the
+cycle watchdog, and m06 and m37 survived as waived. The table below gives
+that run, with the line numbers of the current RTL, which the runner found
+by following each row's old text from the commit named in the table. No
+row's line was rewritten by the table move. Row m09 left the table when
 ``rft_book`` was split, because its line is gone, and rows m08, m10 and m11
 now name ``rft_book_update.sv``, where their lines went. Row m37 was drawn
-in its place with seed 2.
+in its place with seed 2. The waiver of m37 was read again after the scan
+gained its channel condition, which does not touch ``scan_ahead``.
 
 Most of that time went into building the copies, each in full. An
 unchanged top-level copy took 295 s of CPU to build with one job (100 s in
@@ -806,8 +804,7 @@ more signal as a member of the flattened testbench class, whose header every
 object includes. Its test then ran for about 360 s of CPU at -O0 before the
 cycle watchdog stopped it at cycle 400,001. The top-level copies therefore
 build with the testbench's own options (the design at -O1, the test
-coroutines unoptimised), and the ``rft_book`` copies at -O0. A full ``make
-mutants`` has not been run since these changes.
+coroutines unoptimised), and the ``rft_book`` copies at -O0.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -820,19 +817,19 @@ mutants`` has not been run since these changes.
      - outcome
    * - m01
      - rx
-     - ``rft_rx.sv:147``
+     - ``rft_rx.sv:169``
      - eq to ne
      - tb header_errors 1
      - killed (check failed)
    * - m02
      - rx
-     - ``rft_rx.sv:222``
+     - ``rft_rx.sv:244``
      - fill flip
      - tb startup 1
      - killed (check failed)
    * - m03
      - rx
-     - ``rft_rx.sv:257``
+     - ``rft_rx.sv:279``
      - invert condition
      - tb startup 1
      - killed (assertion)
@@ -850,19 +847,19 @@ mutants`` has not been run since these changes.
      - survived, waived
    * - m08
      - book
-     - ``rft_book_update.sv:209``
+     - ``rft_book_update.sv:210``
      - invert condition
      - unit/book ecc
      - killed (check failed)
    * - m10
      - book
-     - ``rft_book_update.sv:466``
+     - ``rft_book_update.sv:471``
      - bit flip
      - unit/book ecc
      - killed (check failed)
    * - m11
      - book
-     - ``rft_book_update.sv:492``
+     - ``rft_book_update.sv:497``
      - bit flip
      - unit/book scrub_double
      - killed (check failed)
@@ -874,43 +871,43 @@ mutants`` has not been run since these changes.
      - killed (check failed)
    * - m13
      - book
-     - ``rft_book_journal.sv:439``
+     - ``rft_book_journal.sv:290``
      - bit flip
      - unit/book journal
      - killed (assertion)
    * - m14
      - recov
-     - ``rft_recov.sv:191``
+     - ``rft_recov.sv:269``
      - and to or
      - tb snapshot_cases 1
      - killed (cycle watchdog)
    * - m15
      - recov
-     - ``rft_recov_pool.sv:207``
+     - ``rft_recov_pool.sv:212``
      - index off by one
      - tb replay256 1
      - killed (assertion)
    * - m16
      - recov
-     - ``rft_recov_snap.sv:81``
+     - ``rft_recov_snap.sv:83``
      - bit flip
      - tb snapshot_cases 1
      - killed (check failed)
    * - m17
      - recov
-     - ``rft_recov_snap.sv:162``
+     - ``rft_recov_snap.sv:164``
      - and to or
      - tb snapshot_headers 1
      - killed (assertion)
    * - m18
      - recov
-     - ``rft_recov_window.sv:226``
+     - ``rft_recov_window.sv:245``
      - bit flip
      - tb ab_dup 1
      - killed (check failed)
    * - m19
      - syst
-     - ``rft_syst.sv:463``
+     - ``rft_syst.sv:564``
      - fill flip
      - unit/syst ratio_empty_full_one_level_sides
      - killed (check failed)
@@ -940,19 +937,19 @@ mutants`` has not been run since these changes.
      - killed (assertion)
    * - m25
      - dec
-     - ``rft_dec.sv:267``
+     - ``rft_dec.sv:405``
      - and to or
      - tb bad_frame 1
      - killed (assertion)
    * - m27
      - dec
-     - ``rft_dec_result.sv:183``
+     - ``rft_dec_result.sv:193``
      - fill flip
      - tb first_cycle 1
      - killed (check failed)
    * - m30
      - csr
-     - ``rft_csr.sv:622``
+     - ``rft_csr.sv:574``
      - invert condition
      - tb startup 1
      - killed (cycle watchdog)
@@ -964,19 +961,19 @@ mutants`` has not been run since these changes.
      - killed (check failed)
    * - m32
      - book
-     - ``rft_book_journal.sv:382``
+     - ``rft_book_journal.sv:272``
      - and to or
      - unit/book journal
      - killed (assertion)
    * - m33
      - csr
-     - ``rft_csr.sv:279``
+     - ``rft_csr.sv:317``
      - fill flip
      - tb startup 1
      - killed (check failed)
    * - m34
      - recov
-     - ``rft_recov_window.sv:244``
+     - ``rft_recov_window.sv:263``
      - index off by one
      - tb ab_dup 1
      - killed (check failed)
@@ -988,13 +985,13 @@ mutants`` has not been run since these changes.
      - killed (check failed)
    * - m36
      - syst
-     - ``rft_syst.sv:363``
+     - ``rft_syst.sv:464``
      - index off by one
      - unit/syst ratio_random_books_1
-     - killed (check failed)
+     - killed (assertion)
    * - m37
      - book
-     - ``rft_book_journal_scan.sv:221``
+     - ``rft_book_journal_scan.sv:230``
      - fill flip
      - unit/book journal_replay
      - survived, waived

@@ -166,37 +166,43 @@ CI): all four runs pass.
 Mutation, `make mutants`: 30 deliberate test bugs, each applied to a copy of
 the RTL and run against its own test. The table started with 30 rows, six
 left it because later RTL changes removed their lines and m09 when
-`rft_book` was split, and seven were drawn anew (m31 to m37). In the last
-run that judged all 30 rows, before the start race fix, 28 were killed, 9 of
-them through an assertion and 2 through the cycle watchdog, and m06 and m37
-survived and are waived with their reasons (`doc/verification.rst` lists
-every row). The run after that fix gave the same outcome for 29 rows and m14
-was run on its own (see below).
+`rft_book` was split, and seven were drawn anew (m31 to m37). In the
+clean-clone run below all 30 rows were judged on the current RTL: 28 were
+killed, 10 of them through an assertion and 2 through the cycle watchdog,
+and m06 and m37 survived and are waived with their reasons
+(`doc/verification.rst` lists every row).
 
-A clean-clone run of `.ci/run` on this machine (eight cores, with nothing
-else running) took about 60 minutes: `make lint` 91 s, `make test` 892
-s, `make elab` 44 s, `make coverage` 10 s (it reads the counters of `make
-test`), `make formal` 1,106 s and `make mutants` 1,420 s. Every target
-passed but `make mutants`, which judged 29 of the 30 rows. Row m14 was
-reported as a line gone, because the formatter had realigned the spacing
-inside its line. The runner now ignores spacing within a line, and m14 was
-then run on its own and killed.
+A clean-clone run of `.ci/run` on this machine (eight cores, `JOBS=8`, an
+empty HOME, with nothing else running) passed all six targets in 34 minutes
+16 s of wall time and 10,082 s of CPU (user + sys):
 
-Nearly all of that time went into C++ compiles. Verilator inlines every test
-task of the top-level testbench into the coroutines of its initial block, one
-of them about 90,000 lines long, and gcc spent most of each top-level build
-optimising the one file that held them, while the 72 calendar tests took 297 s
-of CPU together. The builds now compile one object per generated file
-(`--output-groups 0`), those coroutines without optimisation
-(`scripts/tb_cold.mk`), and through ccache, whose cache is kept under the
-build folder. The mutant copies name their sources relative to the copy, so
-that a top-level copy recompiles only the object that holds its changed line.
-`JOBS` (default: every core) sets the parallelism of every target, and the
-top-level tests of both builds run as one queue of at most `JOBS` at a time.
-The table gives CPU time of single steps on the shared machine with two
-jobs, before and after these changes. It is user + sys from `/usr/bin/time`,
-except for the mutant copies, which build with one job and are given as
-Verilator's own CPU time plus its C++ build time.
+| target | wall time (s) |
+| --- | --- |
+| `make lint` | 85 |
+| `make test` | 351 |
+| `make elab` | 28 |
+| `make coverage` (reads the counters of `make test`) | 8 |
+| `make formal` | 530 |
+| `make mutants` (six slots) | 1,050 |
+
+The half-hour aim is missed by about four minutes on eight cores, and no run
+has been made pinned to two cores (see known issues). The run before the
+build changes below took about 60 minutes on eight cores.
+
+Nearly all of the earlier time went into C++ compiles. Verilator inlines
+every test task of the top-level testbench into the coroutines of its initial
+block, one of them about 90,000 lines long, and gcc spent most of each
+top-level build optimising the one file that held them. The builds now
+compile one object per generated file (`--output-groups 0`), those coroutines
+without optimisation (`scripts/tb_cold.mk`), and through ccache, whose cache
+is kept under the build folder. The mutant copies name their sources relative
+to the copy, so that a top-level copy recompiles only the objects that its
+changed line touches. `JOBS` (default: every core) sets the parallelism of
+every target, and the top-level tests of all three builds run as one queue of
+at most `JOBS` at a time. The table gives the CPU time of single steps on
+the shared machine with two jobs, before and after these changes (user + sys
+from `/usr/bin/time`, except for the mutant copies, which build with one job
+and are given as Verilator's own CPU time plus its C++ build time).
 
 | step | before (s) | after (s) |
 |---|---|---|
@@ -207,24 +213,12 @@ Verilator's own CPU time plus its C++ build time.
 | mutant copy at -O0, top-level build with one fault (m02) | 295 | 124 |
 | mutant copy at -O0, top-level build with one fault (m14) | 295 | 296 |
 
-Nine top-level tests took 97 s of CPU on the new build against 95 s on the
-old one, single tests between 32% less and 28% more, which is within the
-noise of the shared machine. A copy with one fault still spends 100 s to
-115 s in Verilator itself. The cache serves the rest of its C++ only when the
-fault leaves the set of signals that Verilator keeps alone. The fault of m14
-keeps `snap_written` as a signal of its own, which changes the header of the
-flattened testbench class that every object includes, so that copy compiled
-every object again. Its test then ran for about 360 s at -O0 until the cycle
-watchdog stopped it, so the top-level copies now build with the testbench's
-own options instead (the design at -O1). The 14 SymbiYosys runs took 882 s
-one at a time, with their engines unchanged.
-
-After the changes, `make test` in a fresh clone with `JOBS=2` took 1,689 s
-of CPU (723 s of wall time on the shared machine) and passed 424 tests, with
-`rollback_overlap` on the ratio build as its known failure, and `make
-coverage` then reported from its counters without running the suites again.
-The whole of `.ci/run` has not been run from a clean clone since these
-changes, so its time against the half-hour aim is not known.
+A copy with one fault still spends 100 s to 115 s in Verilator itself, and
+the cache serves the rest of its C++ only when the fault leaves the set of
+signals that Verilator keeps alone (the fault of m14 does not, so that copy
+compiles every object again). Top-level copies build with the testbench's
+own options (the design at -O1), because m14's test ran for about 360 s at
+-O0 before the cycle watchdog stopped it.
 
 Synthesis before placement, measured by `make synth` (Yosys and ABC on ASAP7
 RVT cells at the slow corner, each unit of the calendar build on its own, RAM
@@ -343,10 +337,13 @@ decision within the specification's bounds, and none hangs the block.
   out-of-memory killer, and `make netlist` has not run from start to end.
   The netlist that passed was synthesized from the RTL before the last book,
   journal, arbiter and decision changes.
-- `.ci/run` took about 60 minutes on eight cores in its last clean-clone
-  run, against the aim of half an hour. The top-level and `rft_book` builds
-  now take 30% and 40% of their former CPU time (see the measured results),
-  but no clean-clone run has been made since, on eight cores or on two.
+- `.ci/run` took 34 minutes 16 s on eight cores in its last clean-clone
+  run, against the aim of half an hour, and it has not been measured pinned
+  to two cores (target 100 minutes). Its 10,082 s of CPU suggest about 85
+  minutes or more on two cores, which is an estimate, not a measurement.
+  `make mutants` (1,050 s on six slots) and `make formal` (530 s) are the
+  longest steps, and most of a mutant's time is its own Verilator run of 100
+  s to 115 s, which the C++ cache cannot save.
 - After a journal-full kill the number of spread jobs depends on how far the
   line queues have drained when the kill lands, and the reference model,
   which classifies each message on arrival, can kill at a different point of
