@@ -2,6 +2,7 @@
 rtl/rft_pkg.sv
 rtl/book/rft_book_pkg.sv
 rtl/common/rft_fifo.sv
+rtl/common/rft_inst_table.sv
 rtl/common/rft_ram_1r1w.sv
 rtl/common/rft_secded_dec.sv
 rtl/common/rft_secded_enc.sv
