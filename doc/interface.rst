@@ -454,11 +454,13 @@ ended are kept.
 
 An instrument also goes stale on a double-bit ECC error in any copy of its
 rows and on an integrity failure, and F then rises to C - 1. A write to
-``INSTRUMENT[i]`` that clears the enable of an enabled instrument, or changes
-the channel of an enabled instrument, makes it stale in the same way, with F
-of the channel that it has after the write rising to C - 1 and any replay of
-it abandoned. This holds whether or not the instrument is stale already. An
-instrument that is enabled again stays stale until a snapshot recovers it. F
+``INSTRUMENT[i]`` that changes the enable or the channel of the instrument,
+in either direction, makes it stale in the same way. F of the channel that
+the instrument has after the write rises to C - 1 if that channel has
+started, and any replay of the instrument is abandoned. This holds whether or
+not the instrument is stale or enabled already, so an instrument that is
+enabled again, on its old channel or another, stays stale until a snapshot
+newer than every message it missed recovers it. F
 and R only rise, and as C advances they are dragged up to C - 2^30 so that no
 comparison spans more than 2^31.
 
