@@ -159,9 +159,10 @@ module rft_syst_sched
   end
 
   // Masks and ready bits
+  assign cls_apply = cls_valid && (cls.cls == RFT_CLS_APPLY);
+  assign event_end = cls_apply && cls.msg.end_of_event;
+
   always_comb begin
-    cls_apply = cls_valid && (cls.cls == RFT_CLS_APPLY);
-    event_end = cls_apply && cls.msg.end_of_event;
     cls_match = cls_apply ? spreads_using(cls.msg.instrument[RFT_INST_W-1:0]) : '0;
     touch_match = touch_valid ? spreads_using(touch.msg.instrument[RFT_INST_W-1:0]) : '0;
     stale_match = stale_event_valid ? spreads_using(stale_event.instrument) : '0;
