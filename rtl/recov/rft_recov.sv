@@ -157,24 +157,31 @@ module rft_recov
   logic            [   RFT_INST_W-1:0] move_instrument;
   logic            [RFT_CHANNEL_W-1:0] move_channel;
 
-  assign table_access = table_req_valid && table_req.target == RFT_TABLE_INSTRUMENT;
-  assign table_in_range = (RFT_TABLE_INDEX_W + 1)'(table_req.index) <
-      (RFT_TABLE_INDEX_W + 1)'(INSTRUMENTS) && table_req.word == '0;
-  assign table_index = table_req.index[INST_INDEX_W-1:0];
-  assign table_old = inst_table[table_index];
-  assign table_new = rft_inst_write(table_old, table_req.data, table_req.strobe);
-  assign table_write = table_access && table_req.write && table_in_range;
+  rft_inst_table #(
+      .CFG(CFG),
+      .table_req_t(table_req_t)
+  ) u_inst_table (
+      .clk(clk),
+      .rst_n(rst_n),
+      .table_req_valid(table_req_valid),
+      .table_req(table_req),
+      .entries(inst_table),
+      .access(table_access),
+      .in_range(table_in_range),
+      .write(table_write),
+      .index(table_index),
+      .old_entry(table_old),
+      .new_entry(table_new)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inst_table <= '0;
       table_rsp_valid <= 1'b0;
       table_rsp <= '0;
       move_valid <= 1'b0;
       move_instrument <= '0;
       move_channel <= '0;
     end else begin
-      if (table_write) inst_table[table_index] <= table_new;
       table_rsp_valid <= table_access;
       table_rsp.data <= (table_access && !table_req.write && table_in_range) ? rft_inst_read(
           table_old
