@@ -39,7 +39,6 @@ module rft_rx
   localparam int unsigned HISTORY = 4;
   localparam int unsigned WINDOW = HISTORY + 1;
   localparam int unsigned TAG_W = CFG.tag_width;
-  localparam int unsigned INST_INDEX_W = rft_clog2(CFG.instruments);
 
   localparam logic [INDEX_W-1:0] HEADER_BEAT = INDEX_W'(5);
   localparam logic [INDEX_W-1:0] FIRST_MESSAGE_BEAT = INDEX_W'(9);
@@ -82,7 +81,6 @@ module rft_rx
 
   // Instrument table copy
   rft_inst_entry_t [CFG.instruments-1:0]                 instruments;
-  logic                                                  instrument_write;
 
   // Header and payload units
   logic                                                  vlan;
@@ -111,19 +109,26 @@ module rft_rx
   logic                                                  truncated;
   logic                                                  too_long;
 
-  // Instrument table copy, written from the table port in the request cycle
-  assign instrument_write = table_req_valid && table_req.write
-      && (table_req.target == RFT_TABLE_INSTRUMENT) && (table_req.word == '0)
-      && (32'(table_req.index) < CFG.instruments);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      instruments <= '0;
-    end else if (instrument_write) begin
-      instruments[table_req.index[INST_INDEX_W-1:0]] <= rft_inst_write(
-          instruments[table_req.index[INST_INDEX_W-1:0]], table_req.data, table_req.strobe);
-    end
-  end
+  // Instrument table copy
+  rft_inst_table #(
+      .CFG(CFG),
+      .table_req_t(table_req_t)
+  ) u_instruments (
+      .clk(clk),
+      .rst_n(rst_n),
+      .table_req_valid(table_req_valid),
+      .table_req(table_req),
+      .entries(instruments),
+      // Only the owner answers reads, so the decode is not needed here
+      /* verilator lint_off PINCONNECTEMPTY */
+      .access(),
+      .in_range(),
+      .write(),
+      .index(),
+      .old_entry(),
+      .new_entry()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   // Input register
   always_ff @(posedge clk or negedge rst_n) begin
