@@ -56,11 +56,12 @@ run_proof() {
 
 # Simulation of the same properties with the checkers bound into the unit testbenches
 book_files=(rft_pkg.sv book/rft_book_pkg.sv common/rft_ram_1r1w.sv common/rft_fifo.sv
-  common/rft_secded_enc.sv common/rft_secded_dec.sv book/rft_book_ops.sv book/rft_book_row_enc.sv
-  book/rft_book_row_dec.sv book/rft_book_copy.sv book/rft_book_journal.sv book/rft_book_journal_scan.sv
-  book/rft_book_journal_tags.sv book/rft_book_journal_walk.sv book/rft_book_journal_bad.sv
-  book/rft_book_journal_retire.sv book/rft_book_mirror.sv book/rft_book_errors.sv book/rft_book_tob.sv
-  book/rft_book_kept.sv book/rft_book_update.sv book/rft_book.sv)
+  common/rft_inst_table.sv common/rft_secded_enc.sv common/rft_secded_dec.sv book/rft_book_ops.sv
+  book/rft_book_row_enc.sv book/rft_book_row_dec.sv book/rft_book_copy.sv book/rft_book_journal.sv
+  book/rft_book_journal_scan.sv book/rft_book_journal_tags.sv book/rft_book_journal_walk.sv
+  book/rft_book_journal_bad.sv book/rft_book_journal_retire.sv book/rft_book_mirror.sv
+  book/rft_book_errors.sv book/rft_book_tob.sv book/rft_book_kept.sv book/rft_book_update.sv
+  book/rft_book.sv)
 syst_files=(rft_pkg.sv syst/rft_syst_sched.sv syst/rft_syst_fetch.sv syst/rft_syst_walk.sv
   syst/rft_syst_merge.sv syst/rft_syst_norm.sv syst/rft_syst.sv)
 book_list=$(printf "$rtl/%s " "${book_files[@]}")

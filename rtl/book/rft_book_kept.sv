@@ -52,31 +52,28 @@ module rft_book_kept
 
   assign read_addr = apply_valid ? apply_instrument : sweep_index;
 
-  // Channel copy of the instrument table
-  // An index at or beyond the instrument count is ignored, as in the owner.
-  logic            [RFT_CHANNEL_W-1:0] inst_channel[INSTRUMENTS];
-  logic                                table_write;
-  // Only the channel of the written entry is kept here
-  /* verilator lint_off UNUSEDSIGNAL */
-  rft_inst_entry_t                     table_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Instrument table copy
+  rft_inst_entry_t [INSTRUMENTS-1:0] instruments;
 
-  assign table_write = table_req_valid && table_req.write &&
-      (table_req.target == RFT_TABLE_INSTRUMENT) && (table_req.word == '0) &&
-      (32'(table_req.index) < INSTRUMENTS);
-  assign table_entry = rft_inst_write(
-      '{enable: 1'b0, channel: inst_channel[table_req.index[INST_ADDR_W-1:0]]},
-      table_req.data,
-      table_req.strobe
+  rft_inst_table #(
+      .CFG(CFG),
+      .table_req_t(table_req_t)
+  ) u_instruments (
+      .clk(clk),
+      .rst_n(rst_n),
+      .table_req_valid(table_req_valid),
+      .table_req(table_req),
+      .entries(instruments),
+      // Only the owner answers reads, so the decode is not needed here
+      /* verilator lint_off PINCONNECTEMPTY */
+      .access(),
+      .in_range(),
+      .write(),
+      .index(),
+      .old_entry(),
+      .new_entry()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned i = 0; i < INSTRUMENTS; i++) inst_channel[i] <= '0;
-    end else if (table_write) begin
-      inst_channel[table_req.index[INST_ADDR_W-1:0]] <= table_entry.channel;
-    end
-  end
 
   rft_ram_1r1w #(
       .DEPTH(INSTRUMENTS),
@@ -123,7 +120,7 @@ module rft_book_kept
   // RAM read, to keep the table search off the compare with C.
   always_ff @(posedge clk) begin
     s1_seq <= apply_seq;
-    s1_sweep_channel <= inst_channel[sweep_index];
+    s1_sweep_channel <= instruments[sweep_index].channel;
   end
 
 endmodule

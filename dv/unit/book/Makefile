@@ -10,6 +10,7 @@ RTL := $(RTL_ROOT)/rft_pkg.sv \
        $(RTL_ROOT)/book/rft_book_pkg.sv \
        $(RTL_ROOT)/common/rft_ram_1r1w.sv \
        $(RTL_ROOT)/common/rft_fifo.sv \
+       $(RTL_ROOT)/common/rft_inst_table.sv \
        $(RTL_ROOT)/common/rft_secded_enc.sv \
        $(RTL_ROOT)/common/rft_secded_dec.sv \
        $(RTL_ROOT)/book/rft_book_ops.sv \
