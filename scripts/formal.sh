@@ -62,8 +62,8 @@ book_files=(rft_pkg.sv book/rft_book_pkg.sv common/rft_ram_1r1w.sv common/rft_fi
   book/rft_book_journal_bad.sv book/rft_book_journal_retire.sv book/rft_book_mirror.sv
   book/rft_book_errors.sv book/rft_book_tob.sv book/rft_book_kept.sv book/rft_book_update.sv
   book/rft_book.sv)
-syst_files=(rft_pkg.sv syst/rft_syst_sched.sv syst/rft_syst_fetch.sv syst/rft_syst_walk.sv
-  syst/rft_syst_merge.sv syst/rft_syst_norm.sv syst/rft_syst.sv)
+syst_files=(rft_pkg.sv common/rft_inst_table.sv syst/rft_syst_sched.sv syst/rft_syst_fetch.sv
+  syst/rft_syst_walk.sv syst/rft_syst_merge.sv syst/rft_syst_norm.sv syst/rft_syst.sv)
 book_list=$(printf "$rtl/%s " "${book_files[@]}")
 syst_list=$(printf "$rtl/%s " "${syst_files[@]}")
 book_checkers="$root/formal/book_ops/rft_book_ops_check.sv $root/formal/secded/rft_secded_check.sv \

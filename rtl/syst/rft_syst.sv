@@ -78,7 +78,6 @@ module rft_syst
   localparam int unsigned LEVELS = CFG.levels;
   localparam int unsigned LISTED = SLOTS - 1;
   localparam int unsigned SPREAD_INDEX_W = rft_clog2(CFG.spreads);
-  localparam int unsigned INST_INDEX_W = rft_clog2(CFG.instruments);
   localparam int unsigned DEFINITION_WORDS = 3;
 
   // Cycles from the mirror responses to the first cell, the head and the tail
@@ -100,14 +99,12 @@ module rft_syst
   logic                                                                        spread_access;
   logic                                                                        spread_write;
   logic                                                                        spread_in_range;
-  logic                                                                        inst_write;
   logic              [ SPREAD_INDEX_W-1:0]                                     spread_index;
-  logic              [   INST_INDEX_W-1:0]                                     inst_index;
   rft_spread_def_t                                                             addressed;
-  rft_inst_entry_t                                                             inst_entry;
   logic              [               31:0]                                     table_rsp_data;
 
   rft_spread_def_t   [    CFG.spreads-1:0]                                     spreads;
+  rft_inst_entry_t   [CFG.instruments-1:0]                                     instruments;
   logic              [CFG.instruments-1:0][RFT_CHANNEL_W-1:0]                  inst_channel;
   logic              [    CFG.spreads-1:0]                                     redefined;
   logic              [    CFG.spreads-1:0]                                     issue_onehot;
@@ -133,27 +130,20 @@ module rft_syst
   logic                                                                        ask_front_empty;
   ladder_t           [      RFT_KINDS-1:0]                                     ladders;
 
-  // Spread table and instrument channels. A write lands at the end of its request cycle, and
-  // every spread access is answered in the next cycle.
+  // Spread table. A write lands at the end of its request cycle, and every spread access is
+  // answered in the next cycle.
   always_comb begin
     spread_index = table_req.index[SPREAD_INDEX_W-1:0];
-    inst_index = table_req.index[INST_INDEX_W-1:0];
     spread_in_range = 32'(table_req.index) < CFG.spreads;
     spread_access = table_req_valid && (table_req.target == RFT_TABLE_SPREAD);
     spread_write = spread_access && table_req.write && spread_in_range;
-    inst_write = table_req_valid && (table_req.target == RFT_TABLE_INSTRUMENT)
-        && table_req.write && (32'(table_req.index) < CFG.instruments);
     addressed = spreads[spread_index];
-    inst_entry = '0;
-    inst_entry.channel = inst_channel[inst_index];
-    inst_entry = rft_inst_write(inst_entry, table_req.data, table_req.strobe);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      spreads      <= '0;
-      inst_channel <= '0;
-      redefined    <= '0;
+      spreads   <= '0;
+      redefined <= '0;
     end else begin
       redefined <= '0;
       if (spread_write) begin
@@ -162,8 +152,32 @@ module rft_syst
         );
         if (32'(table_req.word) < DEFINITION_WORDS) redefined[spread_index] <= 1'b1;
       end
-      if (inst_write) inst_channel[inst_index] <= inst_entry.channel;
     end
+  end
+
+  // Instrument table copy
+  rft_inst_table #(
+      .CFG(CFG),
+      .table_req_t(table_req_t)
+  ) u_instruments (
+      .clk(clk),
+      .rst_n(rst_n),
+      .table_req_valid(table_req_valid),
+      .table_req(table_req),
+      .entries(instruments),
+      // Only the owner answers reads, so the decode is not needed here
+      /* verilator lint_off PINCONNECTEMPTY */
+      .access(),
+      .in_range(),
+      .write(),
+      .index(),
+      .old_entry(),
+      .new_entry()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  for (genvar i = 0; i < CFG.instruments; i++) begin : g_inst_channel
+    assign inst_channel[i] = instruments[i].channel;
   end
 
   // Zero for a write or an index beyond the table

@@ -4,7 +4,7 @@ BUILD     ?= $(ROOT)/build/unit_syst
 VERILATOR ?= verilator
 JOBS      ?= 2
 
-RTL := $(ROOT)/rtl/rft_pkg.sv \
+RTL := $(ROOT)/rtl/rft_pkg.sv $(ROOT)/rtl/common/rft_inst_table.sv \
        $(addprefix $(ROOT)/rtl/syst/,rft_syst_sched.sv rft_syst_fetch.sv rft_syst_walk.sv \
          rft_syst_merge.sv rft_syst_norm.sv rft_syst.sv)
 
