@@ -40,6 +40,7 @@ rtl/syst/rft_syst_merge.sv
 rtl/syst/rft_syst_norm.sv
 rtl/syst/rft_syst_sched.sv
 rtl/syst/rft_syst_walk.sv
+rtl/dec/rft_dec_thresholds.sv
 rtl/dec/rft_dec.sv
 rtl/dec/rft_dec_queue.sv
 rtl/dec/rft_dec_result.sv

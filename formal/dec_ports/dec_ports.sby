@@ -6,7 +6,7 @@ timeout 400
 abc pdr
 
 [script]
-read_slang -D FORMAL rft_pkg.sv rft_fifo.sv rft_ram_1r1w.sv rft_dec_queue.sv rft_dec_result.sv rft_dec.sv rft_stream_check.sv rft_reqrsp_check.sv rft_table_check.sv rft_dec_formal.sv
+read_slang -D FORMAL rft_pkg.sv rft_fifo.sv rft_ram_1r1w.sv rft_dec_queue.sv rft_dec_result.sv rft_dec_thresholds.sv rft_dec.sv rft_stream_check.sv rft_reqrsp_check.sv rft_table_check.sv rft_dec_formal.sv
 prep -top rft_dec_formal
 
 [files]
@@ -15,6 +15,7 @@ prep -top rft_dec_formal
 ../../rtl/common/rft_ram_1r1w.sv
 ../../rtl/dec/rft_dec_queue.sv
 ../../rtl/dec/rft_dec_result.sv
+../../rtl/dec/rft_dec_thresholds.sv
 ../../rtl/dec/rft_dec.sv
 rft_stream_check.sv
 rft_reqrsp_check.sv

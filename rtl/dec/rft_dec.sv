@@ -1,6 +1,6 @@
-// Decision unit: the threshold table, thresholds at the array head, the retract path, the
-// ladder result rows and the output arbiter. The thresholds of a job are fetched from its
-// issued spread, so the head is compared with registered values in the cycle it arrives,
+// Decision unit: thresholds at the array head, the retract path, the ladder result rows and
+// the output arbiter. The thresholds of a job are fetched from its issued spread by
+// rft_dec_thresholds, so the head is compared with registered values in the cycle it arrives,
 // and the decisions are numbered in the next, where the first one can go straight to the
 // output register while the rest wait in the decision queue. A bad frame end sends a
 // retract at once and marks its tag bad, so that every decision carrying that tag is
@@ -91,16 +91,9 @@ module rft_dec
   localparam int unsigned RETRACT_COUNT_W = $clog2(RETRACT_DEPTH + 1);
   localparam int unsigned LINES = 2;
   localparam int unsigned TAGS = 2 ** CFG.tag_width;
-  localparam int unsigned SPREADS = CFG.spreads;
-  // Same sum as in rft_syst, checked against the head below
+  // Same sum as in rft_syst and rft_dec_thresholds, checked against the head below
   localparam int unsigned ISSUE_TO_HEAD = RFT_JOB_READ_DELAY + RFT_MIRROR_LAT +
       (CFG.ratio_build ? 4 : 2);
-  localparam int unsigned SPREAD_DELAY = ISSUE_TO_HEAD - 2;
-  // Threshold entries {spread, direction}, and the delay of a table write, which is the
-  // distance from a job's issue cycle to the cycle its thresholds are fetched in
-  localparam int unsigned ENTRIES = 2 * SPREADS;
-  localparam int unsigned ENTRY_W = rft_clog2(ENTRIES);
-  localparam int unsigned WRITE_DELAY = SPREAD_DELAY + 1;
 
   typedef struct packed {
     logic [RFT_SPREAD_W-1:0]  spread;
@@ -115,33 +108,7 @@ module rft_dec
     logic [RFT_DECNUM_W-1:0] first_decision;
   } retract_t;
 
-  typedef logic [RFT_TABLE_WORD_W-1:0] table_word_t;
-
-  typedef struct packed {
-    logic [ENTRY_W-1:0] entry;
-    table_word_t        word;
-    logic [31:0]        data;
-    logic [3:0]         strobe;
-  } table_write_t;
-
-  // Threshold table
-  rft_threshold_t     [      SPREADS-1:0][                1:0] thresholds;
-  logic                                                        table_hit;
-  logic                                                        table_in_range;
-  logic               [  WRITE_DELAY-1:0]                      pending_valid;
-  table_write_t       [  WRITE_DELAY-1:0]                      pending;
-  table_write_t                                                applied;
-  logic                                                        access_valid;
-  logic                                                        access_write;
-  logic                                                        access_in_range;
-  logic               [      ENTRY_W-1:0]                      access_entry;
-  table_word_t                                                 access_word;
-  logic               [      SPREADS-1:0]                      access_select;
-  logic               [             31:0]                      access_value;
-
   // Threshold fetch
-  logic               [ SPREAD_DELAY-1:0][   RFT_SPREAD_W-1:0] fetch_spread;
-  logic               [      SPREADS-1:0]                      fetch_select;
   rft_threshold_t     [              1:0]                      fetch_threshold;
 
   // Threshold stage
@@ -229,116 +196,21 @@ module rft_dec
   rft_notify_beat_t                                            notify_beat;
   logic                                                        retract_line;
 
-  // Threshold table. A write reaches the flops WRITE_DELAY cycles after its request, the
-  // distance from a job's issue to its fetch, so every job compares with the thresholds
-  // in force in its issue cycle. A read merges the writes that are still on their way.
-  assign table_hit = table_req_valid && (table_req.target == RFT_TABLE_THRESHOLD);
-  assign table_in_range = (32'(table_req.index) < ENTRIES);
-  assign applied = pending[WRITE_DELAY-1];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending_valid <= '0;
-    end else begin
-      pending_valid <= {
-        pending_valid[WRITE_DELAY-2:0], table_hit && table_req.write && table_in_range
-      };
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    pending[0].entry  <= ENTRY_W'(table_req.index);
-    pending[0].word   <= table_req.word;
-    pending[0].data   <= table_req.data;
-    pending[0].strobe <= table_req.strobe;
-    for (int unsigned d = 1; d < WRITE_DELAY; d++) pending[d] <= pending[d-1];
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned s = 0; s < SPREADS; s++) thresholds[s] <= '0;
-    end else if (pending_valid[WRITE_DELAY-1]) begin
-      for (int unsigned s = 0; s < SPREADS; s++) begin
-        for (int unsigned d = 0; d < 2; d++) begin
-          if (32'(applied.entry) == 2 * s + d) begin
-            thresholds[s][d] <=
-                rft_threshold_write(thresholds[s][d], applied.word, applied.data, applied.strobe);
-          end
-        end
-      end
-    end
-  end
-
-  // Table reads and write answers, two cycles after the request
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      access_valid    <= 1'b0;
-      table_rsp_valid <= 1'b0;
-    end else begin
-      access_valid    <= table_hit;
-      table_rsp_valid <= access_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (table_hit) begin
-      access_write <= table_req.write;
-      access_in_range <= table_in_range;
-      access_entry <= ENTRY_W'(table_req.index);
-      access_word <= table_req.word;
-      for (int unsigned s = 0; s < SPREADS; s++) begin
-        access_select[s] <= (32'(table_req.index[RFT_TABLE_INDEX_W-1:1]) == s);
-      end
-    end
-  end
-
-  always_comb begin
-    rft_threshold_t [ 1:0] picked;
-    rft_threshold_t        entry;
-    logic           [31:0] value;
-    picked = '0;
-    for (int unsigned s = 0; s < SPREADS; s++) begin
-      picked = picked | ({$bits(picked) {access_select[s]}} & thresholds[s]);
-    end
-    entry = picked[access_entry[0]];
-    value = rft_threshold_read(entry, access_word);
-    // Oldest first, so that the newest write of a byte wins
-    for (int d = WRITE_DELAY - 1; d >= 0; d--) begin
-      if (pending_valid[d] && access_in_range && (pending[d].entry == access_entry) &&
-          (pending[d].word == access_word)) begin
-        value = rft_merge_bytes(value, pending[d].data, pending[d].strobe);
-      end
-    end
-    access_value =
-        rft_threshold_read(rft_threshold_write(entry, access_word, value, 4'hF), access_word);
-  end
-
-  always_ff @(posedge clk) begin
-    if (access_valid) begin
-      table_rsp <= '0;
-      if (!access_write) table_rsp.data <= access_value;
-    end
-  end
-
-  // Threshold fetch. The issued spread rides along until two cycles before the head, is
-  // decoded to one-hot a cycle later and selects the thresholds into a register, so the
-  // 64-way select never meets the compares and no select net drives every entry.
-  always_ff @(posedge clk) begin
-    fetch_spread[0] <= issue_spread;
-    for (int unsigned d = 1; d < SPREAD_DELAY; d++) fetch_spread[d] <= fetch_spread[d-1];
-    for (int unsigned s = 0; s < SPREADS; s++) begin
-      fetch_select[s] <= (32'(fetch_spread[SPREAD_DELAY-1]) == s);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    rft_threshold_t [1:0] picked;
-    picked = '0;
-    for (int unsigned s = 0; s < SPREADS; s++) begin
-      picked = picked | ({$bits(picked) {fetch_select[s]}} & thresholds[s]);
-    end
-    fetch_threshold <= picked;
-  end
+  // Threshold table and fetch
+  rft_dec_thresholds #(
+      .CFG(CFG),
+      .table_req_t(table_req_t),
+      .table_rsp_t(table_rsp_t)
+  ) u_thresholds (
+      .clk(clk),
+      .rst_n(rst_n),
+      .table_req_valid(table_req_valid),
+      .table_req(table_req),
+      .table_rsp_valid(table_rsp_valid),
+      .table_rsp(table_rsp),
+      .issue_spread(issue_spread),
+      .threshold(fetch_threshold)
+  );
 
   assign buy_threshold  = fetch_threshold[RFT_DIR_BUY];
   assign sell_threshold = fetch_threshold[RFT_DIR_SELL];
@@ -695,7 +567,7 @@ module rft_dec
     counts.notification = out_transfer && (out_beat == RFT_BEAT_NOTIFY);
   end
 
-  // Stream handshake, queue bounds, retract latency and table answers
+  // Stream handshake, queue bounds and retract latency
 `ifndef SYNTHESIS
   property out_held;
     @(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid;
@@ -764,14 +636,6 @@ module rft_dec
         head_valid |-> issue_history[ISSUE_TO_HEAD-1] &&
         (issue_spread_history[ISSUE_TO_HEAD-1] == head.spread);
   endproperty
-  property table_answered;
-    @(posedge clk) disable iff (!rst_n) table_hit |-> ##2 table_rsp_valid;
-  endproperty
-  property table_answer_asked;
-    @(posedge clk) disable iff (!rst_n) table_rsp_valid |-> $past(
-        table_hit, 2
-    );
-  endproperty
   property beat_known;
     @(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> (out_beat != rft_beat_e'(2'd0));
   endproperty
@@ -790,8 +654,6 @@ module rft_dec
   assert property (retract_latency_b);
   assert property (beat_known);
   assert property (threshold_aligned);
-  assert property (table_answered);
-  assert property (table_answer_asked);
 `endif
 
 endmodule
