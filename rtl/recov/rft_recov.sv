@@ -142,10 +142,12 @@ module rft_recov
   );
 
   // Instrument table
-  // Every INSTRUMENT access is answered in the next cycle. A write that clears
-  // the enable of an enabled instrument or changes its channel is registered
-  // as a move, which a cycle later acts like an integrity failure on the
-  // channel that the instrument has after the write.
+  // Every INSTRUMENT access is answered in the next cycle. A write that changes
+  // the enable or the channel, either way, is registered as a move, which a
+  // cycle later acts like an integrity failure on the channel that the
+  // instrument has after the write. An instrument enabled again has missed its
+  // channel's messages while it was disabled, so it needs a snapshot newer than
+  // them.
   rft_inst_entry_t [  INSTRUMENTS-1:0] inst_table;
   logic                                table_access;
   logic                                table_in_range;
@@ -186,8 +188,8 @@ module rft_recov
       table_rsp.data <= (table_access && !table_req.write && table_in_range) ? rft_inst_read(
           table_old
       ) : '0;
-      move_valid <= table_write && table_old.enable &&
-          (!table_new.enable || table_new.channel != table_old.channel);
+      move_valid <= table_write && (table_new.enable != table_old.enable ||
+          table_new.channel != table_old.channel);
       move_instrument <= RFT_INST_W'(table_index);
       move_channel <= table_new.channel;
     end
