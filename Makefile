@@ -19,10 +19,13 @@ export BUILD JOBS OBJCACHE CCACHE_DIR CCACHE_SLOPPINESS
 all: lint test elab
 
 # Lint: Verilator -Wall and slang on every shipped build
+# Verilator's DFG optimiser spent about 90 of its 92 s on this design breaking combinational
+# cycles, so it is off in every Verilator run. Without it Verilator also reports the block-level
+# loops that DFG would hide.
 lint: $(addprefix lint-,$(BUILDS))
 
 $(addprefix lint-,$(BUILDS)): lint-%:
-	$(VERILATOR) --lint-only -Wall --assert rtl/lint/verilator.vlt -f rtl/rft_$*.f --top-module rft_top
+	$(VERILATOR) --lint-only -Wall -fno-dfg --assert rtl/lint/verilator.vlt -f rtl/rft_$*.f --top-module rft_top
 	$(SLANG) -q --top rft_top -f rtl/rft_$*.f
 
 # Elaboration: Yosys reads the whole design and checks for latches, loops and drivers

@@ -78,7 +78,7 @@ run_sva() {
   start=$(date +%s)
   mkdir -p "$dir"
   # shellcheck disable=SC2086
-  if ! timeout 1200 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  if ! timeout 1200 verilator --binary --timing --assert -fno-dfg -Wno-fatal -Wno-lint -Wno-style \
     -Wno-WIDTHCONCAT -j 2 --build-jobs 2 --output-groups 0 \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0 -f $root/scripts/tb_cold.mk" \
     $defines -Mdir "$dir" --top-module "$top" $files $checkers "$root/$tb" >"$log" 2>&1; then

@@ -10,7 +10,7 @@ run: $(BUILD)/Vtest_model
 	$(BUILD)/Vtest_model
 
 $(BUILD)/Vtest_model: $(SRCS)
-	verilator --binary --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) --build-jobs $(JOBS) \
+	verilator --binary --assert -fno-dfg -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) --build-jobs $(JOBS) \
 	  --top-module test_model --Mdir $(BUILD) $(SRCS)
 
 clean:

@@ -18,7 +18,7 @@ SIM := $(BUILD)/obj/Vrft_tb_top
 # the objects that a changed module leaves alone
 CXX_OPT ?= OPT_FAST=-O1
 VERILATOR_FLAGS := -MAKEFLAGS "$(CXX_OPT) -f $(abspath $(ROOT))/scripts/tb_cold.mk" --binary --timing --assert \
-  -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique --top-module rft_tb_top \
+  -fno-dfg -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique --top-module rft_tb_top \
   --timescale 1ns/1ps -j $(JOBS) --build-jobs $(JOBS) --output-groups 0 -Mdir $(BUILD)/obj \
   +incdir+$(ROOT)/dv/tb
 

@@ -39,7 +39,7 @@ build: $(BUILD)/Vtb_book
 
 $(BUILD)/Vtb_book: $(RTL) tb_book.sv
 	mkdir -p $(BUILD)
-	$(VERILATOR) --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) --binary --timing --assert -O2 -fno-dfg -Wno-fatal -Wno-lint -Wno-style \
 	  -j $(JOBS) --build-jobs $(JOBS) --output-groups 0 -MAKEFLAGS "$(CXX_OPT) -f $(abspath $(ROOT))/scripts/tb_cold.mk" \
 	  -Mdir $(BUILD) --top-module tb_book \
 	  $(RTL) tb_book.sv

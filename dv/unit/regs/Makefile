@@ -8,7 +8,7 @@ CC        ?= cc
 RTL := $(ROOT)/rtl/rft_pkg.sv $(ROOT)/rtl/csr/rft_csr.sv
 HEADER := $(ROOT)/sw/rft_regs.h
 
-VFLAGS := --binary --timing --assert -j $(JOBS) --build-jobs $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+VFLAGS := --binary --timing --assert -fno-dfg -j $(JOBS) --build-jobs $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
           --x-assign unique --x-initial unique \
           --output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0 -f $(abspath $(ROOT))/scripts/tb_cold.mk" \
           --top-module tb_regs

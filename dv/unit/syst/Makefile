@@ -8,7 +8,7 @@ RTL := $(ROOT)/rtl/rft_pkg.sv $(ROOT)/rtl/common/rft_inst_table.sv \
        $(addprefix $(ROOT)/rtl/syst/,rft_syst_sched.sv rft_syst_fetch.sv rft_syst_walk.sv \
          rft_syst_merge.sv rft_syst_norm.sv rft_syst.sv)
 
-VFLAGS := --binary --timing --assert -j $(JOBS) --build-jobs $(JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-WIDTHCONCAT \
+VFLAGS := --binary --timing --assert -fno-dfg -j $(JOBS) --build-jobs $(JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-WIDTHCONCAT \
           --x-assign unique --x-initial unique \
           --output-groups 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
           --top-module tb_syst
