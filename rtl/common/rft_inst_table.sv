@@ -1,12 +1,7 @@
-// One copy of the instrument table, written from the table access port.
-// rft_recov keeps the owner's copy and answers reads; rft_rx, rft_book_kept
-// and rft_syst keep their own copies. Every copy takes the same writes in the
-// same cycle: a write to INSTRUMENT[i] with i below the instrument count and
-// word 0 lands at the end of its request cycle. The decoded access and the
-// entry before and after the write are outputs, so that the owner can answer
-// reads and see enable and channel changes without decoding the port again.
-// A copy that uses only the channels leaves the enable bits unread, and
-// synthesis removes their flops.
+// One copy of the instrument table, written from the table access port. rft_recov keeps the
+// copy that answers reads, and rft_rx, rft_book_kept and rft_syst keep their own, so that every
+// copy takes each write in the same cycle. The decoded access and the entry before and after the
+// write come out too, which lets the owner answer reads and see enable and channel changes.
 module rft_inst_table
   import rft_pkg::*;
 #(
@@ -47,5 +42,15 @@ module rft_inst_table
       entries[index] <= new_entry;
     end
   end
+
+  // Assertions
+`ifndef SYNTHESIS
+  property request_known;
+    @(posedge clk) disable iff (!rst_n) table_req_valid |-> !$isunknown(
+        {table_req.target, table_req.write, table_req.index}
+    );
+  endproperty
+  assert property (request_known);
+`endif
 
 endmodule
