@@ -1706,7 +1706,7 @@ package rft_model_pkg;
       int a = int'(addr);
       if (a >= 'h400 && a < 'h400 + 4 * int'(cfg.instruments)) begin
         int i = (a - 'h400) / 4;
-        if (previous[8] && (!inst_enable(i) || inst_channel(i) != int'(previous[1:0])))
+        if (inst_enable(i) != previous[8] || inst_channel(i) != int'(previous[1:0]))
           withdraw_instrument(i);
       end
       if (a >= 'h800 && a < 'h800 + 32 * int'(cfg.spreads) && a % 32 < 12) begin
@@ -1715,9 +1715,9 @@ package rft_model_pkg;
       end
     endfunction
 
-    // Disabled or moved while enabled. F rises on the channel that the instrument has now, also
-    // when the instrument is already stale. The model replays at once, so there is never a
-    // replay left to abandon.
+    // Enable or channel changed, in either direction. F rises on the channel that the instrument
+    // has now, also when the instrument was disabled or stale already. The model replays at once,
+    // so there is never a replay left to abandon.
     function void withdraw_instrument(int i);
       int c = inst_channel(i);
       if (ch_started[c]) ch_f[c] = seq_max(ch_f[c], ch_c[c] - 1);

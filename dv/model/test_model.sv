@@ -1415,6 +1415,7 @@ module test_model;
     bit valid;
     int unsigned version;
     int unsigned earlier;
+    int unsigned refused;
     bit [31:0] e, c, f, rw;
     setup(RFT_CFG_CALENDAR);
     snapshot(1, 9, '{100, 99}, '{5, 10}, '{101}, '{4});
@@ -1467,12 +1468,29 @@ module test_model;
     lad = m.published(0, RFT_KIND_IN_BID, valid, version);
     check("disabling an enabled instrument makes it stale and raises F to C - 1",
           m.is_stale(2) && f == c - 1 && c == 11 && !valid && version == earlier + 1);
+
+    // Channel 0 moves on while instrument 2 is disabled
+    p.delete();
+    add_msg(p, 1, 1, 0, 1, 1, 11, 99, 3);
+    void'(send(0, p));
+    m.seq_state(0, e, c, f, rw);
+    check("F stays while the instrument is disabled", f == 10 && c == 12);
     m.reg_write(RFT_REG_INSTRUMENT_BASE + 8, 32'h100);
-    check("enabled again it stays stale", m.is_stale(2));
+    m.seq_state(0, e, c, f, rw);
+    check("enabling it again keeps it stale and raises F to C - 1",
+          m.is_stale(2) && f == 11 && c == 12);
+    refused = m.counter(RFT_CNT_SNAP_REJECTED_OLD);
     snapshot(2, 10, '{38}, '{6}, '{40}, '{3});
+    check("a snapshot at F - 1 is refused as older",
+          m.is_stale(2) && m.counter(RFT_CNT_SNAP_REJECTED_OLD) == refused + 1);
+    snapshot(2, 11, '{38}, '{6}, '{40}, '{3});
     lad = m.published(0, RFT_KIND_IN_BID, valid, version);
-    check("a later snapshot recovers it and republishes", !m.is_stale(2) && valid);
-    snapshot(3, 10, '{50}, '{2}, '{52}, '{2});
+    check("a snapshot at F recovers it and republishes", !m.is_stale(2) && valid);
+    m.reg_write(RFT_REG_INSTRUMENT_BASE + 8, 32'h100);
+    m.seq_state(0, e, c, f, rw);
+    check("a write that keeps the enable and the channel changes nothing",
+          !m.is_stale(2) && f == 11);
+    snapshot(3, 11, '{50}, '{2}, '{52}, '{2});
     m.reg_write(RFT_REG_INSTRUMENT_BASE + 12, 32'h101);
     m.seq_state(1, e, c, f, rw);
     check("moving an enabled instrument makes it stale", m.is_stale(3));
@@ -1483,6 +1501,17 @@ module test_model;
     m.reg_write(RFT_REG_INSTRUMENT_BASE + 4, 32'h000);
     m.seq_state(0, e, c, f, rw);
     check("disabling raises F of its channel", m.is_stale(1) && f == c - 1);
+
+    // A channel change of a disabled instrument
+    m.reg_write(RFT_REG_INSTRUMENT_BASE + 16, 32'h001);
+    p.delete();
+    add_msg(p, 1, 1, 1, 1, 5, c, 60, 1);
+    void'(send(0, p));
+    m.seq_state(0, e, c, f, rw);
+    check("traffic after the disable leaves F below C - 1", f == c - 2);
+    m.reg_write(RFT_REG_INSTRUMENT_BASE + 16, 32'h000);
+    m.seq_state(0, e, c, f, rw);
+    check("moving a disabled instrument raises F of its new channel", f == c - 1);
   endfunction
 
   initial begin
