@@ -384,6 +384,153 @@ task automatic test_inst_disable();
   report_table_bound();
 endtask
 
+// Two events on a channel, each led by a message of a disabled instrument. That message is
+// malformed, so the rest of the channel waits behind its gap until the gap expires, and the
+// channel's enabled instruments then need snapshots. The channel moves on after them.
+task automatic miss_disabled(int instrument, int channel);
+  int others[$];
+  for (int i = 0; i < USED_INSTRUMENTS; i++)
+    if (i != instrument && inst_enable[i] && stim.inst_channel[i] == channel) others.push_back(i);
+
+  for (int e = 0; e < 2; e++) begin
+    rft_tb_frame frame;
+    frame = stim.incr_frame(channel);
+    frame.add(stim.gen_random_op(instrument, 0));
+    for (int k = 0; k < 3; k++)
+      frame.add(stim.gen_random_op(others[urand(0, others.size() - 1)], k == 2));
+    stim.queue_pair(frame, urand(0, 6));
+  end
+  wait_lines();
+  wait_cycles(700);
+  check_books();
+  check_sequences();
+  foreach (others[i]) recover(others[i]);
+
+  for (int e = 0; e < 3; e++) begin
+    rft_tb_frame frame;
+    frame = stim.incr_frame(channel);
+    for (int k = 0; k < 3; k++)
+      frame.add(stim.gen_random_op(others[urand(0, others.size() - 1)], k == 2));
+    stim.queue_pair(frame, urand(0, 6));
+  end
+  wait_quiet();
+  check_books();
+  check_ladders();
+endtask
+
+// An instrument enabled again is stale with F at C - 1. Its snapshot at F - 1 is refused as
+// older. Its own events are then buffered, and a snapshot at F of the book that it had at the
+// enable replays them.
+task automatic snapshots_at_floor(int instrument);
+  gen_side_t saved[2];
+  gen_side_t after[2];
+  bit [31:0] data;
+  bit [31:0] e;
+  bit [31:0] c;
+  bit [31:0] f;
+  bit [31:0] r;
+  int channel;
+  channel = stim.inst_channel[instrument];
+  model_sync();
+  model.seq_state(channel, e, c, f, r);
+  if (f != stim.next_seq[channel] - 1)
+    fail($sformatf("instrument %0d enabled on channel %0d: model F %0d, last sequence %0d",
+                   instrument, channel, f, stim.next_seq[channel] - 1));
+  saved = stim.gen_book[instrument];
+
+  stim.queue_snapshot(instrument, f - 1, 2);
+  wait_quiet();
+  expect_counter(RFT_CNT_SNAP_REJECTED_OLD, "snapshot at F - 1");
+  expect_counter(RFT_CNT_SNAP_APPLIED, "snapshot at F - 1");
+  check_books();
+  check_ladders();
+
+  table_events(channel, instrument, 1, 2);
+  wait_quiet();
+  check_books();
+  after = stim.gen_book[instrument];
+  stim.gen_book[instrument] = saved;
+  stim.queue_snapshot(instrument, f, 2);
+  stim.gen_book[instrument] = after;
+  wait_lines();
+  do reg_read(16'(RFT_REG_STALE_BASE + 4 * (instrument / 32)), data);
+  while (data[instrument%32] && now - snapshot_end_cycle < 3000);
+  wait_quiet();
+  expect_counter(RFT_CNT_SNAP_APPLIED, "snapshot at F");
+  check_books();
+  check_sequences();
+  check_ladders();
+endtask
+
+// Instrument 5 is disabled on channel 1 and misses messages that change its book, then it is
+// enabled again on channel 1. Instrument 9 gets history on channel 2 (buffered messages left
+// in the pool), moves to channel 3, is disabled there and misses messages in the same way, and
+// is then enabled on channel 2 after that channel has moved on. Each write is made with its
+// channel idle, and traffic during it stays off the spreads of the written instrument.
+task automatic test_inst_reenable();
+  table_bound_on = 1;
+  configure(1);
+  reg_write(RFT_REG_GAP_TIMEOUT, 300);
+  start_books();
+  table_events(1, 4, 4, 3);
+  wait_quiet();
+  check_books();
+
+  // Instrument 5 disabled, then enabled again on its own channel
+  reg_write(inst_addr(5), 32'h001);
+  wait_quiet();
+  check_books();
+  check_sequences();
+  check_ladders();
+  miss_disabled(5, 1);
+  table_events(3, 12, 4, 3);
+  wait_cycles(40);
+  reg_write(inst_addr(5), 32'h101);
+  wait_quiet();
+  check_books();
+  check_sequences();
+  check_ladders();
+  snapshots_at_floor(5);
+  table_events(1, 4, 4, 3);
+  check_all();
+
+  // History of instrument 9 on channel 2, then a move to channel 3
+  make_stale(9);
+  table_events(2, 9, 1, 2);
+  wait_quiet();
+  reg_write(inst_addr(9), 32'h103);
+  wait_quiet();
+  check_books();
+  check_sequences();
+  recover(9);
+  table_events(3, 9, 1, 2);
+  wait_quiet();
+  check_books();
+  check_ladders();
+
+  // Disabled on channel 3, then enabled on channel 2 after channel 2 moved on
+  reg_write(inst_addr(9), 32'h003);
+  wait_quiet();
+  check_books();
+  check_sequences();
+  miss_disabled(9, 3);
+  table_events(2, 10, 2, 3);
+  table_events(2, 8, 1, 2);
+  wait_quiet();
+  table_events(1, 6, 2, 3);
+  wait_cycles(40);
+  reg_write(inst_addr(9), 32'h102);
+  wait_quiet();
+  check_books();
+  check_sequences();
+  check_ladders();
+  snapshots_at_floor(9);
+  table_events(2, 8, 4, 3);
+  table_events(3, 12, 4, 2);
+  check_all();
+  report_table_bound();
+endtask
+
 // Threshold registers read back, and one side disabled, while every leg is in many spreads at
 // line rate
 task automatic test_table_readback_load();
@@ -441,6 +588,7 @@ task automatic run_table_test(string name, output bit handled);
     "table_order": test_table_order();
     "redefine_stale": test_redefine_stale();
     "inst_disable": test_inst_disable();
+    "inst_reenable": test_inst_reenable();
     "table_readback_load": test_table_readback_load();
     default: handled = 0;
   endcase
