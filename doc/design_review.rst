@@ -364,11 +364,11 @@ findings are below.
        book. Gap expiry only marks enabled instruments stale, so the book
        never heals. A channel move fails the same way.
      - high
-     - A write that clears an enabled instrument's enable or changes its
-       channel makes it stale, as an integrity failure does on the channel
+     - A write that changes an instrument's enable or channel, in either
+       direction, makes it stale, as an integrity failure does on the channel
        that it has after the write. The stale map's owner keeps its own copy
        of the instrument table.
-     - ``inst_disable`` (both builds)
+     - ``inst_disable``, ``inst_reenable`` (both builds)
    * - CL-3
      - With every leg in six spreads at line rate, a job reads the threshold
        RAM every cycle, so a software read-back of a threshold waits as long

@@ -407,19 +407,22 @@ once the table holds it, a waiting write ahead of a waiting read, every table
 access answered at most 8 cycles after its last handshake, and a job that
 keeps the definition and thresholds in force when it started. A write to
 ``SPREAD[s]`` republishes an enabled spread, and the read port checks a row
-against the instruments of the definition that its job used. Clearing the
-enable of an enabled instrument or moving it to another channel makes it
-stale.
+against the instruments of the definition that its job used. A write that
+changes the enable or the channel of an instrument, in either direction, makes
+it stale.
 
 The model applies a register write when the testbench sees its response. It
 runs the republication of a spread at once unless the spread waits in an
 event mask, and it keeps with every published row the legs, ratios and listed
-spread that it was computed from. A withdrawn instrument goes stale, and F of
-the channel that it has after the write rises to C - 1. This holds for an
-instrument that is already stale too, because the specification makes no
-exception for it (``table_order`` disables one such instrument on channel 3).
-The model replays at once, so it never has a replay to abandon. An instrument
-that is enabled again stays stale until a snapshot recovers it.
+spread that it was computed from. An instrument whose enable or channel a
+write changes goes stale, and F of the channel that it has after the write
+rises to C - 1 if that channel has started. This holds for an instrument that
+is already stale or disabled too, because the specification makes no exception
+for it (``table_order`` disables one such instrument on channel 3). So an
+instrument enabled again, on its old channel or another, refuses every
+snapshot older than the messages that it missed while disabled. A write that
+leaves both fields as they were changes nothing. The model replays at once, so
+it never has a replay to abandon.
 
 A monitor in the testbench times every access to addresses 0x0400 to 0x1FFF
 in the tests below, from the later of the address and data handshakes (the
@@ -454,6 +457,18 @@ over 8 cycles and prints the worst on a ``LATENCY`` line.
        stale bits, sequence registers and ladders are compared with the
        model after each write, after events on the affected channels and
        after the snapshots that recover them
+   * - ``inst_reenable``
+     - instrument 5 is disabled on channel 1 and misses two messages there,
+       which are malformed and end in a gap expiry. After channel 1 has moved
+       on, it is enabled on channel 1 again. Instrument 9 first buffers
+       messages on channel 2, moves to channel 3, is recovered there, is
+       disabled and misses messages in the same way, and is then enabled on
+       channel 2 after channel 2 has moved on. In both cases F must be C - 1
+       after the enable, a snapshot at F - 1 must be refused and counted in
+       counter 26, and a snapshot at F of the book at the enable must be
+       accepted and replay the events buffered after it. Books, stale bits,
+       sequence registers, ladders, counters and decisions are compared with
+       the model after every step
    * - ``table_readback_load``
      - the ``fanout16`` spreads and back-to-back frames on both lines, in
        three rounds, with threshold, definition and instrument words read
@@ -472,12 +487,30 @@ with the written one (1 to 3 on channel 0, 10 and 11 on channel 2, 6 and 7 on
 channel 1). After the move, channel 2 carries no messages of instrument 9,
 because they would be malformed there.
 
-The four tests and ``threshold_regs`` were run with seed 1 on both builds of
-the integrated RTL, and ``ratio_zero`` on the ratio build. All of them pass.
-Every table access was answered within 6 cycles in ``table_order`` (4,738
-measured) and within 3 cycles in the other three tests. The whole calendar
-list (77 of 77) and the whole ratio list (77 of 77) pass as well, so the
-known failures list is empty.
+Earlier, ``threshold_regs`` passed with seed 1 on both builds and
+``ratio_zero`` on the ratio build, and so did the whole calendar list (77 of
+77) and the whole ratio list (77 of 77), so the known failures list is empty.
+Those runs came before the instrument table copies moved into
+``rft_inst_table``, before the rule below changed in the RTL and the model,
+and before ``inst_reenable`` joined both lists. Neither they nor the full
+lists have been run again on the current RTL.
+
+``inst_reenable`` was written for the rule that any change of the enable or
+the channel raises F. We first ran it with seed 1 on both builds of commit
+626c1c4, which comes before that change and before the move to
+``rft_inst_table``, and which raised F only when an enabled instrument was
+disabled or moved. It fails there on both builds, first with F of channel 1
+at 2016 where the model has 2025 right after instrument 5 is enabled again,
+and then with the snapshot at F - 1 accepted instead of refused. The
+testbench prints only the first 20 errors, so we ran the calendar build once
+more on a copy with that limit raised. Instrument 9 then fails in the same
+way on channel 2 (F at 2999, model 3021), so the second case catches the old
+behaviour as well.
+
+On the integrated RTL, with the changed model, all five tests in the table
+above were run with seed 1 on both builds, and all of them pass. Every table
+access was answered within 6 cycles in ``table_order`` (4,738 measured) and
+within 3 cycles in the other four tests.
 
 The journal scan of a replay converts only the buffered entries that were
 classified on the instrument's channel at the replay's start, like the pool
