@@ -1089,8 +1089,8 @@ Where requests meet
        converted entry is abandoned and the instrument returns to stale
    * - ``INSTRUMENT[i]`` or channel registers changed under traffic
      - the order is free for messages already received; frames already
-       tagged keep the channel they had. Clearing the enable of an enabled
-       instrument or moving it to another channel makes it stale, and a job
+       tagged keep the channel they had. A write that changes the enable or
+       the channel of an instrument makes it stale, and a job
        of an event that ends within a few cycles of the write's response may
        find the instrument valid or stale.
    * - a table write and a table read waiting at the same time
