@@ -397,6 +397,53 @@ counts it. In every other test a repeat fails.
    * - ratio (88 of 91 hit, 4 excluded)
      - the same three as the calendar build
 
+Latency after a reset
+---------------------
+
+``reset_mid`` sends twelve events while ``m_axis_dec_tready`` and the ladder
+response ready are low 60% of the time, resets the block 150 cycles later and
+checks that every register and ladder is back at its reset value. It then
+configures the block again and sends eight events 60 cycles apart. Its figure
+line used to give 23 cycles (28 in the ratio build) for the worst first
+decision, and that was taken to be a latency of the events after the reset.
+
+We traced that figure with a copy of the testbench which records in every
+cycle the scheduler's ready bitmap, the spread it issues and the cause that
+queued it (event end, table write, stale change or requeue), the valid stages
+of the job pipeline and of the array, the head and tail, and the output
+handshake. The copy dumps this record for every first decision that comes
+within two cycles of the bound or later, and it prints every issue with its
+cause.
+
+In the calendar build the 23 cycles belong to the second event of the test,
+which is before the reset. Its last byte was accepted at cycle 1780, and
+spread 3 was ready and issued at 1784. Its head reached ``rft_dec`` at 1791,
+seven cycles after the issue as the array's depth gives. The decision then
+waited in the decision queue while order entry held ``tready`` low, and it
+left at 1803. When the last byte arrived, the array held only the jobs of
+spreads 7, 0 and 2, issued at 1761 to 1763 for the event before. In the ratio
+build the 28 cycles belong to the first event (last byte at 1757). Spread 7
+issued at 1761 into an empty array, its decision reached the output register
+at 1772, and ``tready`` held it there until 1785. The last republication
+before that event had issued at 1536.
+
+After the reset, the last republication in the ratio build (after a snapshot)
+issued at 4033, and the first measured event ended at 4230. Every first
+decision after the reset left 14 cycles after its last byte (16 in the ratio
+build). So both figures came from back-pressure, which the bound excludes.
+No republication was in the array, and there is no latency fault in the RTL.
+
+The test now starts its figures again at the reset and enforces the decision
+and ladder bounds on the eight events after it, as the other directed tests
+do. These events follow ``start_books``, which returns only after 150 cycles
+without a beat on the lines or on the output ports. That is well past the 48
+cycles in which a recomputed ladder must be published, so the republications
+that the table writes and snapshots queued have left the array. With this
+change ``reset_mid 1`` passes on both builds (``make -C dv/tb run`` with
+``rtl/rft_calendar.f`` and with ``rtl/rft_ratio.f``). Its figure line gives 14
+cycles for the first decision and 35 for the ladder in the calendar build, and
+16 and 36 in the ratio build.
+
 Register tables
 ---------------
 

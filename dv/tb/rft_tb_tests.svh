@@ -369,8 +369,16 @@ task automatic test_reset_mid();
     end
   end
 
+  // The traffic before the reset ran under back-pressure, so the figures start again here.
+  // start_books returns 150 quiet cycles after the last snapshot beat, past the 48-cycle
+  // bound for republishing the spreads that the table writes and snapshots queued, so the
+  // array is idle for the measured events.
+  worst_first = -1;
+  worst_decision = -1;
+  decisions_measured = 0;
   configure(1);
   start_books();
+  strict_timing = 1;
   for (int i = 0; i < 8; i++) begin
     stim.queue_event(i % 4, 2, 3);
     wait_lines();

@@ -123,11 +123,12 @@ specification.
 | 16 spreads on one leg at line rate (`fanout16`) | no loss, coalescing counted | 0 lost, 5,358 coalesced | 0 lost, 5,358 coalesced |
 | register table access answered after its last handshake (`table_order`, 4,738 accesses, and the other table tests under traffic) | 8 cycles | 6 | 6 |
 
-`reset_mid` measures 23 cycles (28 in the ratio build) for its first
-events after the reset, against 17 (20) before the tables moved. After the
-reset the test writes the spread table again, and each write now queues its
-spread for recomputation, so the array is not idle then. That this is the
-cause was not traced cycle by cycle, and the test does not enforce the bound.
+`reset_mid` used to report 23 cycles (28 in the ratio build) as its worst
+first decision. A cycle trace showed that these came from events before the
+reset, which the test sends while `m_axis_dec_tready` is low 60% of the time,
+and that no republication was in the array. The test now starts its figures
+at the reset and enforces the bound on the events after it, which take 14
+cycles (16 in the ratio build).
 
 `make test` runs 467 tests and all pass, with
 `dv/tests/cases/known_failures.txt` empty: the reference model's self-check
