@@ -615,8 +615,9 @@ which both ladder checkers import.
        and the listed spread and the other leg for an implied-out ladder. A
        spread without a used leg has no valid ladder, the ratio build marks no
        implied-out ladder valid, and every issued job leaves the tail exactly
-       once at its fixed latency.
-     - smtbmc yices, k-induction at depth 16
+       once at its fixed latency, with the definition that was in force when
+       it issued.
+     - smtbmc yices, k-induction at depth 20
      - The other validity rules (listed enable, kill on an uncorrectable row),
        that a ladder is valid whenever it may be, and the stale check of the
        ladder read port.
@@ -1096,3 +1097,39 @@ The tests added for the survivors all pass on the unchanged design.
      - distinct values in the threshold registers of neighbouring spreads, read
        back against the model after configuration, after the writes and after
        reset.
+
+Planted faults for the tag and stale checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two faults outside the drawn table were planted by hand, each in a copy of
+``rtl/`` kept outside the repository, and run against the check that was
+written for it.
+
+In the first copy ``rft_dec`` puts line A's tag plus one into
+``m_axis_dec_tuser`` (bits 47:40) of every decision beat. Only the output
+register is changed, so the squash and retract logic still work with the true
+tag. We ran ``startup``, ``event_span``, ``tag_reuse`` and ``bad_frame`` (seed
+1) of the calendar list on it, and all four failed. In ``startup`` and
+``event_span`` the decision match reported a ``TAGS`` mismatch on decision 0,
+which carried tag 1 on line A where the model's job had 0, while no frame of
+line A with tag 1 had a message applied or buffered while it was open. In
+``tag_reuse`` and ``bad_frame`` the first error was a decision that carried
+the retracted tag 1 of line A.
+
+In the second copy ``rft_syst`` keeps a second spread table that takes a
+spread's old definition whenever a write to that spread lands, and the job
+pipeline copies its definition from that table. A job therefore uses the
+definition in force before the latest ``SPREAD`` write, while the scheduler
+still works from the current one. We ran ``syst_stale`` on the copy with the
+same ``sby`` call that ``scripts/formal.sh`` makes for it. At the earlier
+depth of 16, the calendar task failed in the base case, where
+``definition_at_issue`` fails at step 15. The ratio task ended UNKNOWN, which
+``scripts/formal.sh`` counts as a failure, but only because the induction
+step failed. Its base case passed, so the run gave no trace that starts from
+reset. The base case of 16 steps ends before a job issued after a table write
+reaches the tail, which takes until step 17 in the ratio build. So in the
+ratio build a real fault showed only as an induction failure, which a weak
+induction gives as well, and the depth is now 20 for both tasks.
+At depth 20 both tasks fail in the base case on the copy, on
+``definition_at_issue`` at step 15 (calendar) and step 17 (ratio), and both
+pass on the unchanged RTL, each in about 5 s on its own.

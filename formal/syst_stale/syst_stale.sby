@@ -4,7 +4,9 @@ ratio
 
 [options]
 mode prove
-depth 16
+# The base case must reach the tail of a job that issues after a table write, at step 17
+# in the ratio build
+depth 20
 timeout 300
 
 [engines]

@@ -472,5 +472,4 @@ decision within the specification's bounds, and none hangs the block.
   top level, because the specification leaves that order free per register.
   The read-back data of the threshold table is checked in simulation
   (`table_order`) but not by a committed proof, because an unbounded proof
-  of it did not finish in 400 s, and the new `syst_stale` property on the job's definition has
-  not been run against a planted fault.
+  of it did not finish in 400 s.
