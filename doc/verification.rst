@@ -427,10 +427,10 @@ issued at 1761 into an empty array, its decision reached the output register
 at 1772, and ``tready`` held it there until 1785. The last republication
 before that event had issued at 1536.
 
-After the reset, the last republication in the ratio build (after a snapshot)
-issued at 4033, and the first measured event ended at 4230. Every first
-decision after the reset left 14 cycles after its last byte (16 in the ratio
-build). So both figures came from back-pressure, which the bound excludes.
+After the reset, the last republication (after a snapshot) issued at 4033 in
+both builds, and the first measured event ended at 4229 (4230 in the ratio
+build). Every first decision after the reset left 14 cycles after its last
+byte (16 in the ratio build). So both figures came from back-pressure, which the bound excludes.
 No republication was in the array, and there is no latency fault in the RTL.
 
 The test now starts its figures again at the reset and enforces the decision
