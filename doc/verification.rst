@@ -397,6 +397,53 @@ counts it. In every other test a repeat fails.
    * - ratio (88 of 91 hit, 4 excluded)
      - the same three as the calendar build
 
+Latency after a reset
+---------------------
+
+``reset_mid`` sends twelve events while ``m_axis_dec_tready`` and the ladder
+response ready are low 60% of the time, resets the block 150 cycles later and
+checks that every register and ladder is back at its reset value. It then
+configures the block again and sends eight events 60 cycles apart. Its figure
+line used to give 23 cycles (28 in the ratio build) for the worst first
+decision, and that was taken to be a latency of the events after the reset.
+
+We traced that figure with a copy of the testbench which records in every
+cycle the scheduler's ready bitmap, the spread it issues and the cause that
+queued it (event end, table write, stale change or requeue), the valid stages
+of the job pipeline and of the array, the head and tail, and the output
+handshake. The copy dumps this record for every first decision that comes
+within two cycles of the bound or later, and it prints every issue with its
+cause.
+
+In the calendar build the 23 cycles belong to the second event of the test,
+which is before the reset. Its last byte was accepted at cycle 1780, and
+spread 3 was ready and issued at 1784. Its head reached ``rft_dec`` at 1791,
+seven cycles after the issue as the array's depth gives. The decision then
+waited in the decision queue while order entry held ``tready`` low, and it
+left at 1803. When the last byte arrived, the array held only the jobs of
+spreads 7, 0 and 2, issued at 1761 to 1763 for the event before. In the ratio
+build the 28 cycles belong to the first event (last byte at 1757). Spread 7
+issued at 1761 into an empty array, its decision reached the output register
+at 1772, and ``tready`` held it there until 1785. The last republication
+before that event had issued at 1536.
+
+After the reset, the last republication (after a snapshot) issued at 4033 in
+both builds, and the first measured event ended at 4229 (4230 in the ratio
+build). Every first decision after the reset left 14 cycles after its last
+byte (16 in the ratio build). So both figures came from back-pressure, which the bound excludes.
+No republication was in the array, and there is no latency fault in the RTL.
+
+The test now starts its figures again at the reset and enforces the decision
+and ladder bounds on the eight events after it, as the other directed tests
+do. These events follow ``start_books``, which returns only after 150 cycles
+without a beat on the lines or on the output ports. That is well past the 48
+cycles in which a recomputed ladder must be published, so the republications
+that the table writes and snapshots queued have left the array. With this
+change ``reset_mid 1`` passes on both builds (``make -C dv/tb run`` with
+``rtl/rft_calendar.f`` and with ``rtl/rft_ratio.f``). Its figure line gives 14
+cycles for the first decision and 35 for the ladder in the calendar build, and
+16 and 36 in the ratio build.
+
 Register tables
 ---------------
 
@@ -601,8 +648,9 @@ which both ladder checkers import.
        and the listed spread and the other leg for an implied-out ladder. A
        spread without a used leg has no valid ladder, the ratio build marks no
        implied-out ladder valid, and every issued job leaves the tail exactly
-       once at its fixed latency.
-     - smtbmc yices, k-induction at depth 16
+       once at its fixed latency, with the definition that was in force when
+       it issued.
+     - smtbmc yices, k-induction at depth 20
      - The other validity rules (listed enable, kill on an uncorrectable row),
        that a ladder is valid whenever it may be, and the stale check of the
        ladder read port.
@@ -1082,3 +1130,39 @@ The tests added for the survivors all pass on the unchanged design.
      - distinct values in the threshold registers of neighbouring spreads, read
        back against the model after configuration, after the writes and after
        reset.
+
+Planted faults for the tag and stale checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two faults outside the drawn table were planted by hand, each in a copy of
+``rtl/`` kept outside the repository, and run against the check that was
+written for it.
+
+In the first copy ``rft_dec`` puts line A's tag plus one into
+``m_axis_dec_tuser`` (bits 47:40) of every decision beat. Only the output
+register is changed, so the squash and retract logic still work with the true
+tag. We ran ``startup``, ``event_span``, ``tag_reuse`` and ``bad_frame`` (seed
+1) of the calendar list on it, and all four failed. In ``startup`` and
+``event_span`` the decision match reported a ``TAGS`` mismatch on decision 0,
+which carried tag 1 on line A where the model's job had 0, while no frame of
+line A with tag 1 had a message applied or buffered while it was open. In
+``tag_reuse`` and ``bad_frame`` the first error was a decision that carried
+the retracted tag 1 of line A.
+
+In the second copy ``rft_syst`` keeps a second spread table that takes a
+spread's old definition whenever a write to that spread lands, and the job
+pipeline copies its definition from that table. A job therefore uses the
+definition in force before the latest ``SPREAD`` write, while the scheduler
+still works from the current one. We ran ``syst_stale`` on the copy with the
+same ``sby`` call that ``scripts/formal.sh`` makes for it. At the earlier
+depth of 16, the calendar task failed in the base case, where
+``definition_at_issue`` fails at step 15. The ratio task ended UNKNOWN, which
+``scripts/formal.sh`` counts as a failure, but only because the induction
+step failed. Its base case passed, so the run gave no trace that starts from
+reset. The base case of 16 steps ends before a job issued after a table write
+reaches the tail, which takes until step 17 in the ratio build. So in the
+ratio build a real fault showed only as an induction failure, which a weak
+induction gives as well, and the depth is now 20 for both tasks.
+At depth 20 both tasks fail in the base case on the copy, on
+``definition_at_issue`` at step 15 (calendar) and step 17 (ratio), and both
+pass on the unchanged RTL, each in about 5 s on its own.
