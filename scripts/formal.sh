@@ -177,26 +177,34 @@ jobs=(
   "1 run_proof rx_ports rx_ports"
 )
 
-# Start jobs in list order while their cores fit
+# Start the first waiting job whose cores fit, in list order. A one-core job may pass a
+# two-core one that does not fit yet, so that no core idles behind the long journal proof.
 results=$build/results
 rm -rf "$results"
 mkdir -p "$results"
 declare -A weight_of
 busy=0
-index=0
 started=$(date +%s)
-for job in "${jobs[@]}"; do
-  weight=${job%% *}
-  command=${job#* }
-  while [ $busy -gt 0 ] && [ $((busy + weight)) -gt "$slots" ]; do
+waiting=("${!jobs[@]}")
+while [ ${#waiting[@]} -gt 0 ]; do
+  left=()
+  for index in "${waiting[@]}"; do
+    weight=${jobs[$index]%% *}
+    command=${jobs[$index]#* }
+    if [ $busy -eq 0 ] || [ $((busy + weight)) -le "$slots" ]; then
+      # shellcheck disable=SC2086
+      $command >"$results/$(printf '%02d' "$index")" &
+      weight_of[$!]=$weight
+      busy=$((busy + weight))
+    else
+      left+=("$index")
+    fi
+  done
+  waiting=("${left[@]}")
+  if [ ${#waiting[@]} -gt 0 ]; then
     wait -n -p done_pid
     busy=$((busy - weight_of[$done_pid]))
-  done
-  # shellcheck disable=SC2086
-  $command >"$results/$(printf '%02d' $index)" &
-  weight_of[$!]=$weight
-  busy=$((busy + weight))
-  index=$((index + 1))
+  fi
 done
 wait
 
