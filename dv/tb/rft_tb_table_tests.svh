@@ -1,7 +1,7 @@
 // Register-table tests, included in rft_tb_top
 
 // Response time of table accesses
-localparam int TABLE_BOUND = 8;
+localparam int TABLE_BOUND = 9;
 
 bit table_bound_on = 0;
 int table_worst = -1;

@@ -27,7 +27,7 @@ module rft_table_port_check
     input logic                  table_open
 );
 
-  localparam int unsigned ACCESS_MAX = 8;
+  localparam int unsigned ACCESS_MAX = 9;
   localparam int unsigned AGE_W = 4;
 
   typedef struct packed {
@@ -64,56 +64,79 @@ module rft_table_port_check
     return decoded;
   endfunction
 
-  // Accepted parts of the current write and the current read
-  logic                    aw_got;
-  logic                    w_got;
-  logic                    ar_got;
-  logic        [     15:0] aw_address;
-  logic        [     31:0] w_data;
-  logic        [      3:0] w_strobe;
-  logic        [     15:0] ar_address;
-  logic                    write_answered;
-  logic                    read_answered;
-  logic                    write_sent;
-  logic                    read_sent;
-  logic        [AGE_W-1:0] write_age;
-  logic        [AGE_W-1:0] read_age;
-  logic                    read_is_tob;
-  table_word_t             write_word;
-  table_word_t             read_word;
-  logic                    write_whole;
-  logic                    read_whole;
+  // Writes accepted and not yet answered, the oldest first. A write can be taken while the
+  // previous response waits, so two are tracked. The current read is tracked alone.
+  localparam int unsigned DEPTH = 2;
 
-  // Age is the number of cycles since the last handshake of the access
-  assign write_whole = (aw_got || (awvalid && awready)) && (w_got || (wvalid && wready));
-  assign read_whole  = ar_got || (arvalid && arready);
+  logic        [      1:0]       aw_count;
+  logic        [      1:0]       w_count;
+  logic        [DEPTH-1:0][15:0] aw_address;
+  logic        [DEPTH-1:0][31:0] w_data;
+  logic        [DEPTH-1:0][ 3:0] w_strobe;
+  logic        [DEPTH-1:0]       write_sent;
+  logic        [DEPTH-1:0]       write_whole;
+  logic        [DEPTH-1:0]       write_whole_now;
+  table_word_t [DEPTH-1:0]       write_word;
+  logic                          head_answered;
+  logic        [AGE_W-1:0]       head_age;
+  logic                          write_pop;
+  logic        [      1:0]       aw_slot;
+  logic        [      1:0]       w_slot;
+  logic                          request_slot;
+  logic                          head_unsent;
+  logic                          ar_got;
+  logic        [     15:0]       ar_address;
+  logic                          read_answered;
+  logic                          read_sent;
+  logic        [AGE_W-1:0]       read_age;
+  logic                          read_is_tob;
+  table_word_t                   read_word;
+  logic                          read_whole;
+
+  // A write is whole once its address and data have both arrived. The age of the oldest write
+  // counts from its last handshake, or from the handshake of the response before it if that
+  // is later.
+  for (genvar k = 0; k < DEPTH; k++) begin : g_write
+    assign write_whole[k] = (32'(aw_count) > k) && (32'(w_count) > k);
+    assign write_whole_now[k] = (32'(aw_count) + 32'(awvalid && awready) > k)
+        && (32'(w_count) + 32'(wvalid && wready) > k);
+    assign write_word[k] = table_word(aw_address[k]);
+  end
+
+  // A write request belongs to the oldest whole table write not yet sent
+  assign head_unsent = write_whole[0] && write_word[0].hit && !write_sent[0];
+  assign request_slot = !head_unsent;
+  assign write_pop = bvalid && bready;
+  assign aw_slot = aw_count - 2'(write_pop);
+  assign w_slot = w_count - 2'(write_pop);
+  assign read_whole = ar_got || (arvalid && arready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_got <= 1'b0;
-      w_got <= 1'b0;
+      aw_count <= '0;
+      w_count <= '0;
+      write_sent <= '0;
+      head_answered <= 1'b0;
+      head_age <= '0;
       ar_got <= 1'b0;
-      write_answered <= 1'b0;
       read_answered <= 1'b0;
-      write_sent <= 1'b0;
       read_sent <= 1'b0;
-      write_age <= '0;
       read_age <= '0;
     end else begin
-      if (bvalid && bready) begin
-        aw_got <= 1'b0;
-        w_got <= 1'b0;
-        write_answered <= 1'b0;
-        write_sent <= 1'b0;
-        write_age <= '0;
+      aw_count <= aw_slot + 2'(awvalid && awready);
+      w_count  <= w_slot + 2'(wvalid && wready);
+      if (write_pop) begin
+        write_sent <= {1'b0, write_sent[1]};
+        head_answered <= 1'b0;
+        head_age <= write_whole_now[1] ? AGE_W'(1) : '0;
       end else begin
-        if (awvalid && awready) aw_got <= 1'b1;
-        if (wvalid && wready) w_got <= 1'b1;
-        if (bvalid) write_answered <= 1'b1;
-        if (table_req_valid && table_req.write) write_sent <= 1'b1;
-        if (write_whole && !write_answered && !bvalid && (write_age != '1)) begin
-          write_age <= write_age + 1'b1;
+        if (bvalid) head_answered <= 1'b1;
+        if (write_whole_now[0] && !head_answered && !bvalid && (head_age != '1)) begin
+          head_age <= head_age + 1'b1;
         end
+      end
+      if (table_req_valid && table_req.write && !(write_pop && !request_slot)) begin
+        write_sent[request_slot&&!write_pop] <= 1'b1;
       end
       if (rvalid && rready) begin
         ar_got <= 1'b0;
@@ -132,21 +155,27 @@ module rft_table_port_check
   end
 
   always_ff @(posedge clk) begin
-    if (awvalid && awready) aw_address <= {awaddr[15:2], 2'b00};
-    if (wvalid && wready) begin
-      w_data   <= wdata;
-      w_strobe <= wstrb;
+    if (write_pop) begin
+      aw_address[0] <= aw_address[1];
+      w_data[0] <= w_data[1];
+      w_strobe[0] <= w_strobe[1];
+    end
+    if (awvalid && awready && (aw_slot < 2'(DEPTH))) begin
+      aw_address[aw_slot[0]] <= {awaddr[15:2], 2'b00};
+    end
+    if (wvalid && wready && (w_slot < 2'(DEPTH))) begin
+      w_data[w_slot[0]]   <= wdata;
+      w_strobe[w_slot[0]] <= wstrb;
     end
     if (arvalid && arready) ar_address <= {araddr[15:2], 2'b00};
   end
 
-  assign write_word  = table_word(aw_address);
   assign read_word   = table_word(ar_address);
   assign read_is_tob = (ar_address == RFT_REG_TOB_PRICE) || (ar_address == RFT_REG_TOB_QUANTITY);
 
-  // A request is the write whose parts have both arrived or the read under way. The write
-  // goes first when both wait, so a read request is checked only with no write waiting.
+  // A request is the oldest whole table write not yet sent, or the read under way
   logic one_at_a_time_ok;
+  logic write_depth_ok;
   logic request_is_write_ok;
   logic request_is_read_ok;
   logic write_in_time_ok;
@@ -155,16 +184,20 @@ module rft_table_port_check
   logic read_requested_ok;
 
   assign one_at_a_time_ok = !(table_req_valid && table_open);
+  assign write_depth_ok = (aw_count <= 2'(DEPTH)) && (w_count <= 2'(DEPTH));
   assign request_is_write_ok = !(table_req_valid && table_req.write)
-      || (aw_got && w_got && write_word.hit && (table_req.target == write_word.target)
-          && (table_req.index == write_word.index) && (table_req.word == write_word.word)
-          && (table_req.data == w_data) && (table_req.strobe == w_strobe));
+      || (write_whole[request_slot] && write_word[request_slot].hit && !write_sent[request_slot]
+          && (table_req.target == write_word[request_slot].target)
+          && (table_req.index == write_word[request_slot].index)
+          && (table_req.word == write_word[request_slot].word)
+          && (table_req.data == w_data[request_slot])
+          && (table_req.strobe == w_strobe[request_slot]));
   assign request_is_read_ok = !(table_req_valid && !table_req.write)
       || (ar_got && read_word.hit && (table_req.target == read_word.target)
           && (table_req.index == read_word.index) && (table_req.word == read_word.word));
-  assign write_in_time_ok = !(aw_got && w_got && !write_answered
-      && (32'(write_age) >= ACCESS_MAX)) || bvalid;
-  assign write_requested_ok = !(bvalid && aw_got && write_word.hit) || write_sent;
+  assign write_in_time_ok = !(write_whole[0] && !head_answered
+      && (32'(head_age) >= ACCESS_MAX)) || bvalid;
+  assign write_requested_ok = !(bvalid && write_whole[0] && write_word[0].hit) || write_sent[0];
   assign read_requested_ok = !(rvalid && ar_got && read_word.hit) || read_sent;
   assign read_in_time_ok = !(ar_got && !read_answered && !read_is_tob
       && (32'(read_age) >= ACCESS_MAX)) || rvalid;
@@ -172,6 +205,8 @@ module rft_table_port_check
 `ifndef SYNTHESIS
   one_at_a_time_a :
   assert property (@(posedge clk) disable iff (!rst_n) one_at_a_time_ok);
+  write_depth_a :
+  assert property (@(posedge clk) disable iff (!rst_n) write_depth_ok);
   request_is_write_a :
   assert property (@(posedge clk) disable iff (!rst_n) request_is_write_ok);
   request_is_read_a :
@@ -190,6 +225,7 @@ module rft_table_port_check
   always_comb begin
     if (rst_n) begin
       one_at_a_time : assert (one_at_a_time_ok);
+      write_depth : assert (write_depth_ok);
       request_is_write : assert (request_is_write_ok);
       request_is_read : assert (request_is_read_ok);
       write_in_time : assert (write_in_time_ok);

@@ -1,10 +1,11 @@
 // Register file on AXI4-Lite with the control registers, the event counters and the status
-// views, and the master of the table access port. One write and one read are handled at a
-// time. A control register write waits a cycle in the stage register and a read picks a word
-// per bank and then the bank, so bvalid rises two and rvalid three cycles after the last
-// handshake. Instrument, spread and threshold words live in the units that use them: such an
-// access goes out on the table port, a write ahead of a read, and its response is raised in
-// the cycle in which the owner answers.
+// views, and the master of the table access port. Every AXI4-Lite output is a flop. A control
+// register write goes to the stage register in its last handshake cycle and bvalid rises in the
+// next, so a master that keeps bready high can write every cycle. A read picks a word per bank
+// and then the bank, and rvalid rises three cycles after the handshake. Instrument, spread and
+// threshold words live in the units that use them, and such an access goes out on the table
+// port, one at a time and a write ahead of a read, with its response one cycle after the
+// owner's answer.
 module rft_csr
   import rft_pkg::*;
 #(
@@ -128,7 +129,6 @@ module rft_csr
   } table_address_t;
 
   // Storage
-  logic                                             active;
   logic                                             decisions_enable;
   logic           [          31:0]                  gap_timeout;
   logic           [          15:0]                  duration_limit;
@@ -142,6 +142,8 @@ module rft_csr
   logic           [STALE_SPAN-1:0]                  stale_map;
 
   // Write channel
+  logic                                             awready_q;
+  logic                                             wready_q;
   logic                                             aw_fire;
   logic                                             w_fire;
   logic                                             aw_held;
@@ -156,9 +158,18 @@ module rft_csr
   logic                                             write_present;
   table_address_t                                   write_table;
   logic                                             write_go;
+  logic                                             write_launch;
+  logic                                             write_taken;
+  logic                                             aw_held_next;
+  logic                                             w_held_next;
+  logic                                             table_write_next;
+  logic           [           1:0]                  write_owed;
+  logic           [           1:0]                  write_owed_next;
+  logic                                             write_accept_next;
   write_stage_t                                     general;
 
   // Read channel
+  logic                                             arready_q;
   logic                                             ar_fire;
   read_state_e                                      read_state;
   logic           [          15:0]                  read_address;
@@ -184,6 +195,7 @@ module rft_csr
   logic                                             port_free;
   logic                                             write_waiting;
   logic                                             read_waiting;
+  logic                                             read_launch;
   logic                                             write_answer;
   logic                                             read_answer;
 
@@ -216,44 +228,53 @@ module rft_csr
   endfunction
 
   // Handshakes
-  // A write is not taken while a write response waits, so that a table write is always
-  // answered within its bound of the handshake even when the master holds bready low.
-  assign s_axil_awready = active && !aw_held && !bvalid_q;
-  assign s_axil_wready  = active && !w_held && !bvalid_q;
-  assign s_axil_arready = active && (read_state == READ_IDLE);
-  assign s_axil_bresp   = RESP_OKAY;
-  assign s_axil_rresp   = RESP_OKAY;
-  assign aw_fire        = s_axil_awvalid && s_axil_awready;
-  assign w_fire         = s_axil_wvalid && s_axil_wready;
-  assign ar_fire        = s_axil_arvalid && s_axil_arready;
+  assign s_axil_awready = awready_q;
+  assign s_axil_wready = wready_q;
+  assign s_axil_bvalid = bvalid_q;
+  assign s_axil_bresp = RESP_OKAY;
+  assign s_axil_arready = arready_q;
+  assign s_axil_rvalid = rvalid_q;
+  assign s_axil_rdata = rdata_q;
+  assign s_axil_rresp = RESP_OKAY;
+  assign aw_fire = s_axil_awvalid && awready_q;
+  assign w_fire = s_axil_wvalid && wready_q;
+  assign ar_fire = s_axil_arvalid && arready_q;
 
   // Current write, from the held copy or straight from the channel in its handshake cycle
-  assign write_address  = aw_held ? aw_addr : s_axil_awaddr[15:2];
-  assign write_data     = w_held ? w_data : s_axil_wdata;
-  assign write_strobe   = w_held ? w_strobe : s_axil_wstrb;
-  assign write_present  = (aw_held || aw_fire) && (w_held || w_fire);
-  assign write_table    = table_address(write_address);
-  assign write_go       = aw_held && w_held && !write_table.hit && !bvalid_q;
+  assign write_address = aw_held ? aw_addr : s_axil_awaddr[15:2];
+  assign write_data = w_held ? w_data : s_axil_wdata;
+  assign write_strobe = w_held ? w_strobe : s_axil_wstrb;
+  assign write_present = (aw_held || aw_fire) && (w_held || w_fire);
+  assign write_table = table_address(write_address);
+  assign write_go = write_present && !write_table.hit;
+  assign write_taken = write_go || write_launch;
 
-  assign s_axil_bvalid  = bvalid_q || write_answer;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) active <= 1'b0;
-    else active <= 1'b1;
-  end
+  // Write acceptance
+  // Up to two write responses can be owed, so one new write is taken while a response waits.
+  // Only one table write is in progress at a time, because a second one queued ahead of a
+  // waiting read would push that read past its bound.
+  assign aw_held_next = (aw_held || aw_fire) && !write_taken;
+  assign w_held_next = (w_held || w_fire) && !write_taken;
+  assign table_write_next = write_launch || (table_busy && sent_write && !answer);
+  assign write_owed_next = write_owed + 2'(write_go || write_answer)
+      - 2'(bvalid_q && s_axil_bready);
+  assign write_accept_next = !table_write_next && (write_owed_next < 2'd2);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_held  <= 1'b0;
-      w_held   <= 1'b0;
-      bvalid_q <= 1'b0;
+      awready_q  <= 1'b0;
+      wready_q   <= 1'b0;
+      aw_held    <= 1'b0;
+      w_held     <= 1'b0;
+      write_owed <= '0;
+      bvalid_q   <= 1'b0;
     end else begin
-      if (aw_fire) aw_held <= 1'b1;
-      else if (write_go || write_answer) aw_held <= 1'b0;
-      if (w_fire) w_held <= 1'b1;
-      else if (write_go || write_answer) w_held <= 1'b0;
-      if (write_go || (write_answer && !s_axil_bready)) bvalid_q <= 1'b1;
-      else if (s_axil_bready) bvalid_q <= 1'b0;
+      awready_q  <= !aw_held_next && write_accept_next;
+      wready_q   <= !w_held_next && write_accept_next;
+      aw_held    <= aw_held_next;
+      w_held     <= w_held_next;
+      write_owed <= write_owed_next;
+      bvalid_q   <= write_owed_next != '0;
     end
   end
 
@@ -270,11 +291,11 @@ module rft_csr
     if (!rst_n) begin
       general <= '0;
     end else begin
-      general.valid <= write_go && (aw_addr[15:8] == 8'h00);
+      general.valid <= write_go && (write_address[15:8] == 8'h00);
       if (write_go) begin
-        general.address <= aw_addr[7:2];
-        general.data <= w_data;
-        general.strobe <= w_strobe;
+        general.address <= write_address[7:2];
+        general.data <= write_data;
+        general.strobe <= write_strobe;
       end
     end
   end
@@ -350,17 +371,19 @@ module rft_csr
   end
 
   // Table port
-  // The next access is chosen in the cycle in which the owner answers the last one, and a
-  // write that waits goes before a read that waits.
+  // The owner's answer goes only into flops: the next request, the response valids and the
+  // read data. A write that waits goes before a read that waits.
   assign answer = table_busy && table_rsp_valid[sent_target];
   assign answer_data = table_rsp[sent_target].data;
   assign port_free = !table_busy || answer;
   assign write_answer = answer && sent_write;
   assign read_answer = answer && !sent_write;
   assign read_table_now = table_address(s_axil_araddr[15:2]);
-  assign write_waiting = write_present && write_table.hit && !(table_busy && sent_write);
+  assign write_waiting = write_present && write_table.hit;
   assign read_waiting = (ar_fire && read_table_now.hit)
       || ((read_state == READ_TABLE) && !(table_busy && !sent_write));
+  assign write_launch = port_free && write_waiting;
+  assign read_launch = port_free && read_waiting && !write_waiting;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -369,12 +392,12 @@ module rft_csr
       sent_write <= 1'b0;
       sent_target <= RFT_TABLE_INSTRUMENT;
     end else begin
-      table_req_valid <= port_free && (write_waiting || read_waiting);
-      if (port_free && write_waiting) begin
+      table_req_valid <= write_launch || read_launch;
+      if (write_launch) begin
         table_busy  <= 1'b1;
         sent_write  <= 1'b1;
         sent_target <= write_table.target;
-      end else if (port_free && read_waiting) begin
+      end else if (read_launch) begin
         table_busy  <= 1'b1;
         sent_write  <= 1'b0;
         sent_target <= ar_fire ? read_table_now.target : read_table.target;
@@ -385,14 +408,14 @@ module rft_csr
   end
 
   always_ff @(posedge clk) begin
-    if (port_free && write_waiting) begin
+    if (write_launch) begin
       table_req.write  <= 1'b1;
       table_req.target <= write_table.target;
       table_req.index  <= write_table.index;
       table_req.word   <= write_table.word;
       table_req.data   <= write_data;
       table_req.strobe <= write_strobe;
-    end else if (port_free && read_waiting) begin
+    end else if (read_launch) begin
       table_req.write  <= 1'b0;
       table_req.target <= ar_fire ? read_table_now.target : read_table.target;
       table_req.index  <= ar_fire ? read_table_now.index : read_table.index;
@@ -553,15 +576,10 @@ module rft_csr
   assign read_is_tob = (read_address == RFT_REG_TOB_PRICE) ||
       (read_address == RFT_REG_TOB_QUANTITY);
 
-  // A table read is answered straight from the owner's answer, and held from the next cycle
-  // on if the master is not ready. Registering it first would put a waiting read one cycle
-  // past its bound when a table write took the port ahead of it.
-  assign s_axil_rvalid = rvalid_q || read_answer;
-  assign s_axil_rdata = rvalid_q ? rdata_q : answer_data;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_state <= READ_IDLE;
+      arready_q <= 1'b0;
       read_address <= '0;
       read_table <= '0;
       rvalid_q <= 1'b0;
@@ -571,6 +589,7 @@ module rft_csr
       tob_req_valid <= 1'b0;
       case (read_state)
         READ_IDLE: begin
+          arready_q <= !ar_fire;
           if (s_axil_arvalid && s_axil_arready) begin
             read_address <= {s_axil_araddr[15:2], 2'b00};
             read_table   <= read_table_now;
@@ -603,13 +622,14 @@ module rft_csr
         READ_TABLE: begin
           if (read_answer) begin
             rdata_q <= answer_data;
-            rvalid_q <= !s_axil_rready;
-            read_state <= s_axil_rready ? READ_IDLE : READ_RESPOND;
+            rvalid_q <= 1'b1;
+            read_state <= READ_RESPOND;
           end
         end
         default: begin
           if (s_axil_rready) begin
             rvalid_q   <= 1'b0;
+            arready_q  <= 1'b1;
             read_state <= READ_IDLE;
           end
         end
@@ -623,7 +643,7 @@ module rft_csr
   // AXI4-Lite handshakes and the table port
 `ifndef SYNTHESIS
   localparam int unsigned TABLE_ANSWER_MAX = 3;
-  localparam int unsigned TABLE_ACCESS_MAX = 8;
+  localparam int unsigned TABLE_ACCESS_MAX = 9;
 
   logic write_last_handshake;
   assign write_last_handshake = write_present && (aw_fire || w_fire);
@@ -640,6 +660,18 @@ module rft_csr
   property read_one_at_a_time;
     @(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> !s_axil_arready;
   endproperty
+  property write_part_held;
+    @(posedge clk) disable iff (!rst_n)
+        (aw_held |-> !s_axil_awready) and (w_held |-> !s_axil_wready);
+  endproperty
+  property write_owed_limit;
+    @(posedge clk) disable iff (!rst_n)
+        (write_owed <= 2'd2) && (s_axil_bvalid == (write_owed != '0));
+  endproperty
+  property write_one_table_access;
+    @(posedge clk) disable iff (!rst_n)
+        table_busy && sent_write |-> !s_axil_awready && !s_axil_wready;
+  endproperty
   property tob_answer_expected;
     @(posedge clk) disable iff (!rst_n) tob_rsp_valid |-> (read_state == READ_TOB);
   endproperty
@@ -647,8 +679,13 @@ module rft_csr
     @(posedge clk) disable iff (!rst_n) $rose(
         s_axil_bvalid
     ) |-> $past(
-        write_go
-    ) || write_answer;
+        write_go || write_answer
+    );
+  endproperty
+  property read_response_after_answer;
+    @(posedge clk) disable iff (!rst_n) (read_state == READ_TABLE) |=> s_axil_rvalid == $past(
+        read_answer
+    );
   endproperty
   property table_one_outstanding;
     @(posedge clk) disable iff (!rst_n) table_busy && !answer |=> !table_req_valid;
@@ -665,9 +702,11 @@ module rft_csr
     @(posedge clk) disable iff (!rst_n)
         port_free && write_waiting |=> table_req_valid && table_req.write;
   endproperty
+  // A write response can wait behind the previous one, so the write bound is checked on the
+  // owner's answer, which sets bvalid in the next cycle
   property table_write_bound;
     @(posedge clk) disable iff (!rst_n)
-        write_last_handshake && write_table.hit |-> ##[1:TABLE_ACCESS_MAX] s_axil_bvalid;
+        write_last_handshake && write_table.hit |-> ##[1:TABLE_ACCESS_MAX-1] write_answer;
   endproperty
   property table_read_bound;
     @(posedge clk) disable iff (!rst_n)
@@ -676,8 +715,12 @@ module rft_csr
   assert property (write_response_held);
   assert property (read_response_held);
   assert property (read_one_at_a_time);
+  assert property (write_part_held);
+  assert property (write_owed_limit);
+  assert property (write_one_table_access);
   assert property (tob_answer_expected);
   assert property (write_response_after_write);
+  assert property (read_response_after_answer);
   assert property (table_one_outstanding);
   assert property (table_answer_expected);
   assert property (table_answer_bound);
