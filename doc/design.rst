@@ -192,14 +192,21 @@ channel registers and ``DURATION_LIMIT``) to the receivers, ``arb_ctrl``
 Each lives in the unit that reads it, and ``rft_csr`` reaches it through the
 table access port described below.
 
-A control register write goes ahead once its address and data have both
-arrived, and ``bvalid`` rises in the next cycle. In that cycle the address,
-data and strobes wait in a stage register, and the addressed register takes
-the strobed bytes at the end of the cycle. A read issued after the write
-response therefore always returns the new value. A new write is taken only
-once the previous response has been accepted, so a write never waits behind
-an unanswered response and the bound on table accesses holds whatever the
-master does with ``bready``.
+Every AXI4-Lite output comes from a flop. A control register write goes
+ahead in the cycle in which its address and data have both arrived, taken
+straight from the channel, and ``bvalid`` rises in the next cycle. In that
+cycle the address, data and strobes wait in a stage register, and the
+addressed register takes the strobed bytes at the end of the cycle. A read
+issued after the write response therefore always returns the new value.
+
+``bvalid`` is driven from a count of owed write responses, which goes up when
+a write goes ahead or a table write is answered and down when a response is
+taken. Up to two can be owed, so one write is taken while the previous
+response waits, and with ``bready`` high a write can go ahead every cycle.
+Because ``awready`` and ``wready`` are flops, they are computed a cycle ahead
+from the count that the cycle leaves. A part of a write that arrives alone is
+held and closes its own channel until the other part arrives. No write is
+taken while a table write is in progress, as explained below.
 
 A read is answered three cycles after its address handshake. The general
 block (0x0000 to 0x00FF), the sequence, counter and stale blocks each form a
@@ -250,13 +257,21 @@ One access is outstanding at a time. The request of the next access is
 registered in the cycle of the answer, and a waiting write goes before a
 waiting read. A write or read is taken onto the port in its last handshake
 cycle, straight from the AXI4-Lite channel, so that its request goes out in
-the next cycle. ``bvalid`` or ``rvalid`` is raised in the cycle of the answer
-itself and held from a register after it. We do not register the answer
-first, because the worst case is a write and a read whose last handshakes
-fall in the same cycle. The write takes the port in cycle 1 and is answered
-by cycle 4, the read goes out in cycle 5 and is answered by cycle 8, which
-is the bound of the interface specification. With a registered response the
-read would come in cycle 9.
+the next cycle. The owner's answer goes only into flops (the next request,
+the write response count, ``rvalid`` and the read data), so ``bvalid``
+or ``rvalid`` rises in the cycle after the answer and no path runs from an
+input of ``rft_csr`` to an AXI4-Lite output. The worst case is a write and a
+read whose last handshakes fall in the same cycle 0. The write's request
+goes out in cycle 1 and is answered by cycle 4, the read's request goes out
+in cycle 5 and is answered by cycle 8, and ``rvalid`` rises in cycle 9,
+which is the bound of the interface specification.
+
+Only one table write is in flight at a time. From the cycle after a table
+write is taken onto the port until the cycle of its answer, ``awready`` and
+``wready`` are low, because a second table write queued ahead of a waiting
+read would push that read past its bound. A write response that waits behind
+one the master has not taken is raised in the cycle after that one is taken,
+once its own table write has been answered.
 
 Types built in ``rft_top``
 --------------------------
@@ -1058,11 +1073,12 @@ them only ``rft_dec`` has been placed so far.
 ``rft_csr`` used to hold the tables and drive all of them, more than 13,000
 output bits, to every unit, which is why it was given a reduced layout
 configuration. Now that the tables live in the units that read them,
-``make synth`` gives 9,975 cells at full size, against 86,969 for the
-version with the tables. Its worst path before placement (-1,054 ps) runs
-from the read address register of the counter bank, which has about 450
-unbuffered loads at that stage. The table port paths have about 1,000 ps of
-slack. The new RTL has not been placed yet.
+``make synth`` gives 10,046 cells at full size, against 86,969 for the
+version with the tables. Its worst path before placement (-825.5 ps) starts
+at a flop with about 410 unbuffered loads at that stage. Every AXI4-Lite
+output comes from a flop and no path runs from an input to an output. The
+worst path from an input has 358.2 ps of slack and the worst path to an
+output 936.3 ps. The new RTL has not been placed yet.
 
 Gate-level test
 ~~~~~~~~~~~~~~~

@@ -376,8 +376,8 @@ findings are below.
      - medium
      - The thresholds stay in flops in ``rft_dec`` with a read select of
        their own, so a table read never shares a port with the jobs. Every
-       table access is answered at most 8 cycles after its last handshake.
-     - ``table_readback_load`` (8-cycle bound enforced on every access),
+       table access is answered at most 9 cycles after its last handshake.
+     - ``table_readback_load`` (9-cycle bound enforced on every access),
        the ``csr_axil`` proof of the bound
    * - CL-4
      - Timing crossing paths only at a reduced configuration passes paths

@@ -953,14 +953,30 @@ access runs at a time. A write's response is sent once the table holds the
 new value, and a read returns the value left by every write whose response
 was sent before the read's address handshake. When a table write and a table
 read wait at the same time, the write goes first. Every table access gets its
-response (``bvalid`` or ``rvalid``) at most 8 cycles after its last
+response (``bvalid`` or ``rvalid``) at most 9 cycles after its last
 handshake (the later of the address and data handshakes of a write, the
-address handshake of a read), whatever the traffic on the lines. With no other
-table access ahead of it, the response comes two to four cycles after that
-handshake, in the cycle in which the unit that keeps the table answers. The
-other registers keep their own timing and do not wait for a table access. A
-new write address or write data is accepted only once the previous write
-response has been taken.
+address handshake of a read), whatever the traffic on the lines. The one
+exception is a write whose response waits behind an earlier write response
+that has not been taken. Its response comes at most 9 cycles after the later
+of its last handshake and the handshake of the earlier response. With no other table access ahead of it, the response comes three to
+five cycles after the last handshake, in the cycle after the unit that keeps
+the table answers.
+
+The other registers keep their own timing and do not wait for a table
+access. A write to them is answered in the cycle after its last handshake, or
+in the cycle after an earlier write response that still waits is taken. A
+read is answered three cycles after its address handshake, and a read of
+``TOB_PRICE`` or ``TOB_QUANTITY`` in the cycle after ``rft_book`` returns the
+level.
+
+Every AXI4-Lite output is driven from a register. A read address is accepted
+from the cycle after the previous read response is taken. A write address and
+its data may arrive in either order, and once one of them has arrived its
+channel accepts nothing more until the other arrives. Up to two write
+responses can be owed, so one write is accepted while the previous response
+waits, and a master that holds ``bready`` high can write the other registers
+once per cycle. No write address or data is accepted from the last handshake
+of a table write until the cycle after its unit answers.
 
 A job uses the spread definition and the thresholds in force when it starts.
 Every job of an event whose end-of-event message is accepted after a write's
@@ -1099,7 +1115,7 @@ Where requests meet
      - applied in the order of their responses, each whole before the next
        starts
    * - a table read while every leg is in many spreads at line rate
-     - answered within the 8-cycle bound; table reads never wait on jobs
+     - answered within the 9-cycle bound; table reads never wait on jobs
    * - a spread redefined while an old row of it is readable
      - the old row reads back with the validity of the instruments that it
        was built from, until the spread is republished

@@ -404,7 +404,7 @@ The instrument, spread and threshold tables are kept in the units that read
 them, and rft_csr reaches them through one table access port. The
 specification gives their rules: one table access at a time, a write answered
 once the table holds it, a waiting write ahead of a waiting read, every table
-access answered at most 8 cycles after its last handshake, and a job that
+access answered at most 9 cycles after its last handshake, and a job that
 keeps the definition and thresholds in force when it started. A write to
 ``SPREAD[s]`` republishes an enabled spread, and the read port checks a row
 against the instruments of the definition that its job used. Clearing the
@@ -424,7 +424,7 @@ that is enabled again stays stale until a snapshot recovers it.
 A monitor in the testbench times every access to addresses 0x0400 to 0x1FFF
 in the tests below, from the later of the address and data handshakes (the
 address handshake of a read) to ``bvalid`` or ``rvalid``, fails any access
-over 8 cycles and prints the worst on a ``LATENCY`` line.
+over 9 cycles and prints the worst on a ``LATENCY`` line.
 
 .. list-table:: Register table tests
    :header-rows: 1
@@ -472,12 +472,17 @@ with the written one (1 to 3 on channel 0, 10 and 11 on channel 2, 6 and 7 on
 channel 1). After the move, channel 2 carries no messages of instrument 9,
 because they would be malformed there.
 
-The four tests and ``threshold_regs`` were run with seed 1 on both builds of
-the integrated RTL, and ``ratio_zero`` on the ratio build. All of them pass.
-Every table access was answered within 6 cycles in ``table_order`` (4,738
-measured) and within 3 cycles in the other three tests. The whole calendar
-list (77 of 77) and the whole ratio list (77 of 77) pass as well, so the
-known failures list is empty.
+With the AXI4-Lite outputs of ``rft_csr`` registered, the four tests,
+``threshold_regs``, ``startup`` and ``first_cycle`` were run with seed 1 on
+both builds. Every table access was answered within 7 cycles in
+``table_order`` (4,738 measured) and within 4 cycles in the other three
+tests. ``table_order`` and ``inst_disable`` fail on both builds, because
+register 2 (F) of a channel's sequence block reads above the model's value
+(1017 against 999 on channel 0 in ``table_order``). They fail the same way on
+the RTL just before the outputs were registered. There ``rft_recov`` raises F
+for a write that enables an instrument again or moves a disabled one, and the
+model raises it only for a write that disables or moves an enabled
+instrument. The other five pass.
 
 The journal scan of a replay converts only the buffered entries that were
 classified on the instrument's channel at the replay's start, like the pool

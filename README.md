@@ -69,7 +69,7 @@ are in `doc/design.rst`, and the register header for software is
   spread), the thresholds in `rft_dec`, and the instrument map in
   `rft_recov` with a copy in each unit that reads it (disabling or moving an
   enabled instrument makes it stale). Every table access is answered within
-  8 cycles whatever the traffic. The C header `sw/rft_regs.h` is checked
+  9 cycles whatever the traffic. The C header `sw/rft_regs.h` is checked
   against the RTL's map by a test.
 - Row, ladder and table types built from the one configuration struct in
   `rft_top` and passed down as type parameters, so a reduced configuration
@@ -121,7 +121,7 @@ specification.
 | 64 snapshots back to back, four instruments with 256 buffered incrementals each (`snap64`) | 600 cycles, no frame dropped | 297, 517, 730, 926; none dropped | 297, 517, 730, 930; none dropped |
 | input loss and coalesced jobs at line rate, three spreads per leg (`line_rate`, `ratio_line_rate`) | 0 and 0 | 0 and 0 | 0 and 0 |
 | 16 spreads on one leg at line rate (`fanout16`) | no loss, coalescing counted | 0 lost, 5,358 coalesced | 0 lost, 5,358 coalesced |
-| register table access answered after its last handshake (`table_order`, 4,738 accesses, and the other table tests under traffic) | 8 cycles | 6 | 6 |
+| register table access answered after its last handshake (`table_order`, 4,738 accesses, and the other table tests under traffic) | 9 cycles | 7 | 7 |
 
 `reset_mid` measures 23 cycles (28 in the ratio build) for its first
 events after the reset, against 17 (20) before the tables moved. After the
@@ -455,14 +455,6 @@ decision within the specification's bounds, and none hangs the block.
   reduced sizes shrink it less than the layout needs: a plain Yosys
   synthesis of `rft_syst` alone at 4 levels and 64 spreads gives 33,658
   flops (29,971 before the spread table and the job's definition moved in).
-- A table access holds the AXI4-Lite response path combinational from the
-  owning unit's one-cycle answer to `bvalid` or `rvalid`, because a read
-  that waits behind a write would otherwise miss the 8-cycle bound. Under
-  the port budget of `syn/rft.sdc` this input-to-output path misses by
-  430.1 ps in `make synth` of `rft_csr`. Registering the response would
-  need a 9-cycle bound or owners that answer in fewer than 3 cycles. A new
-  write is taken only after the previous write response has been accepted,
-  so back-to-back writes take 3 cycles each instead of 2.
 - An instrument disabled on one channel, moved while disabled and enabled
   again on a channel that it had used before gets no raise of F on that
   channel, because only a change of an enabled instrument raises F. A
