@@ -1077,8 +1077,9 @@ configuration. Now that the tables live in the units that read them,
 version with the tables. Its worst path before placement (-825.5 ps) starts
 at a flop with about 410 unbuffered loads at that stage. Every AXI4-Lite
 output comes from a flop and no path runs from an input to an output. The
-worst path from an input has 358.2 ps of slack and the worst path to an
-output 936.3 ps. The new RTL has not been placed yet.
+worst path from an input (358.2 ps of slack) runs from ``s_axil_awaddr``
+through the table decode to the write response flops, and the worst path to
+an output has 936.3 ps. The new RTL has not been placed yet.
 
 Gate-level test
 ~~~~~~~~~~~~~~~
