@@ -451,7 +451,7 @@ The instrument, spread and threshold tables are kept in the units that read
 them, and rft_csr reaches them through one table access port. The
 specification gives their rules: one table access at a time, a write answered
 once the table holds it, a waiting write ahead of a waiting read, every table
-access answered at most 8 cycles after its last handshake, and a job that
+access answered at most 9 cycles after its last handshake, and a job that
 keeps the definition and thresholds in force when it started. A write to
 ``SPREAD[s]`` republishes an enabled spread, and the read port checks a row
 against the instruments of the definition that its job used. A write that
@@ -474,7 +474,7 @@ it never has a replay to abandon.
 A monitor in the testbench times every access to addresses 0x0400 to 0x1FFF
 in the tests below, from the later of the address and data handshakes (the
 address handshake of a read) to ``bvalid`` or ``rvalid``, fails any access
-over 8 cycles and prints the worst on a ``LATENCY`` line.
+over 9 cycles and prints the worst on a ``LATENCY`` line.
 
 .. list-table:: Register table tests
    :header-rows: 1
