@@ -554,10 +554,13 @@ more on a copy with that limit raised. Instrument 9 then fails in the same
 way on channel 2 (F at 2999, model 3021), so the second case catches the old
 behaviour as well.
 
-On the integrated RTL, with the changed model, all five tests in the table
-above were run with seed 1 on both builds, and all of them pass. Every table
-access was answered within 6 cycles in ``table_order`` (4,738 measured) and
-within 3 cycles in the other four tests.
+On the integrated RTL, with the changed model and the AXI4-Lite outputs of
+``rft_csr`` registered, the five tests in the table above, ``threshold_regs``,
+``startup``, ``first_cycle`` and ``reset_mid`` were run with seed 1 on both
+builds, and all of them pass. Every table access was answered within 7
+cycles in ``table_order`` (4,738 measured) and within 4 cycles in the other
+four table tests. Before the outputs were registered the figures were 6 and
+3 cycles.
 
 The journal scan of a replay converts only the buffered entries that were
 classified on the instrument's channel at the replay's start, like the pool
