@@ -765,9 +765,12 @@ that fails prints its exit status and the end of its log.
 
 The line numbers are those of the commit named in the table for the row. Lines
 are compared without the spacing inside them, which the formatter may
-realign. When a line no longer holds its old text, the script follows it through a diff against that
-commit, and failing that takes the nearest copy of the old text within 200
-lines. A row whose old text is gone is reported as ``line gone``, and one with
+realign. The script follows every line through a diff against that commit,
+and where the diff loses it, takes the nearest copy of the old text within 200
+lines. The old line number is not trusted just because it still holds the old
+text, because another copy of the same text can move onto it. After the
+instrument table left ``rft_rx``, line 257 held the tag update's ``if
+(header_pass) begin``, while the line of m03 had moved to 284. A row whose old text is gone is reported as ``line gone``, and one with
 two copies equally near as ``line ambiguous``. The row's printed line then
 gives both line numbers.
 

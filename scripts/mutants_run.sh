@@ -54,8 +54,8 @@ copy_tree() {
   cp -r "$source/rtl" "$source/dv" "$source/scripts" "$dir/"
 }
 
-# The table numbers lines as they were at the draw. A line that has moved since is followed
-# through a diff against that commit, or else found as the nearest copy of its old text.
+# The table numbers lines as they were at the draw. Every line is followed through a diff
+# against that commit, or else found as the nearest copy of its old text.
 # Exit 3: the old text is gone. Exit 4: two copies are equally near.
 apply_fault() {
   python3 - "$root" "$@" <<'EOF'
@@ -75,27 +75,28 @@ def holds(n):
     return 1 <= n <= len(lines) and squeeze(lines[n - 1]) == squeeze(old)
 
 
-target = number if holds(number) else None
-if target is None:
-    moved = None
-    drawn = subprocess.run(["git", "-C", root, "show", f"{base}:{file}"], capture_output=True,
-                           text=True)
-    if base and drawn.returncode == 0:
-        matcher = difflib.SequenceMatcher(None, drawn.stdout.split("\n"), lines, autojunk=False)
-        for start, there, size in matcher.get_matching_blocks():
-            if start < number <= start + size:
-                moved = number - start + there
-    if moved is not None and holds(moved):
-        target = moved
-    else:
-        centre = moved or number
-        near = sorted((abs(n - centre), n) for n in range(1, len(lines) + 1)
-                      if holds(n) and abs(n - centre) <= window)
-        if not near:
-            sys.exit(3)
-        if len(near) > 1 and near[0][0] == near[1][0]:
-            sys.exit(4)
-        target = near[0][1]
+# The diff goes first even when the old number still holds the old text, because another copy
+# of the same text can have moved onto that number
+moved = None
+drawn = subprocess.run(["git", "-C", root, "show", f"{base}:{file}"], capture_output=True,
+                       text=True)
+if base and drawn.returncode == 0:
+    matcher = difflib.SequenceMatcher(None, drawn.stdout.split("\n"), lines, autojunk=False)
+    for start, there, size in matcher.get_matching_blocks():
+        if start < number <= start + size:
+            moved = number - start + there
+if moved is not None and holds(moved):
+    target = moved
+else:
+    centre = moved or number
+    near = sorted((abs(n - centre), n) for n in range(1, len(lines) + 1)
+                  if holds(n) and abs(n - centre) <= window)
+    if not near:
+        sys.exit(3)
+    if len(near) > 1 and near[0][0] == near[1][0]:
+        sys.exit(4)
+    target = near[0][1]
+if target != number:
     print(f"line {number} is now line {target}")
 text = lines[target - 1]
 lines[target - 1] = text[:len(text) - len(text.lstrip())] + new
