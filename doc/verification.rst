@@ -795,6 +795,18 @@ now name ``rft_book_update.sv``, where their lines went. Row m37 was drawn
 in its place with seed 2. The waiver of m37 was read again after the scan
 gained its channel condition, which does not touch ``scan_ahead``.
 
+The instrument table copies of ``rft_rx``, ``rft_book_kept``, ``rft_syst`` and
+``rft_recov`` then moved into ``rft_inst_table``, and the threshold table of
+``rft_dec`` into ``rft_dec_thresholds``. The seven rows in those files (m01,
+m02, m03, m14, m19, m25 and m36) were run again with
+``scripts/mutants_run.sh`` on one slot (694 s), and all seven were killed in
+the same way as before. Every line was found with its old text, so no row
+left the table and none was drawn. ``rft_book_kept`` holds no row, and the
+two new modules hold none either, since ``rtl/common`` is never drawn from
+and ``rft_dec_thresholds`` did not exist at any draw. The table gives the
+line numbers and outcomes of that run for these seven rows, and the
+clean-clone run for the others.
+
 Most of that time went into building the copies, each in full. An
 unchanged top-level copy took 295 s of CPU to build with one job (100 s in
 Verilator and 195 s of C++ at -O0, from Verilator's own report). The copies
@@ -820,19 +832,19 @@ coroutines unoptimised), and the ``rft_book`` copies at -O0.
      - outcome
    * - m01
      - rx
-     - ``rft_rx.sv:169``
+     - ``rft_rx.sv:174``
      - eq to ne
      - tb header_errors 1
      - killed (check failed)
    * - m02
      - rx
-     - ``rft_rx.sv:244``
+     - ``rft_rx.sv:249``
      - fill flip
      - tb startup 1
      - killed (check failed)
    * - m03
      - rx
-     - ``rft_rx.sv:279``
+     - ``rft_rx.sv:284``
      - invert condition
      - tb startup 1
      - killed (assertion)
@@ -880,7 +892,7 @@ coroutines unoptimised), and the ``rft_book`` copies at -O0.
      - killed (assertion)
    * - m14
      - recov
-     - ``rft_recov.sv:269``
+     - ``rft_recov.sv:278``
      - and to or
      - tb snapshot_cases 1
      - killed (cycle watchdog)
@@ -910,7 +922,7 @@ coroutines unoptimised), and the ``rft_book`` copies at -O0.
      - killed (check failed)
    * - m19
      - syst
-     - ``rft_syst.sv:564``
+     - ``rft_syst.sv:578``
      - fill flip
      - unit/syst ratio_empty_full_one_level_sides
      - killed (check failed)
@@ -940,7 +952,7 @@ coroutines unoptimised), and the ``rft_book`` copies at -O0.
      - killed (assertion)
    * - m25
      - dec
-     - ``rft_dec.sv:405``
+     - ``rft_dec.sv:277``
      - and to or
      - tb bad_frame 1
      - killed (assertion)
@@ -988,7 +1000,7 @@ coroutines unoptimised), and the ``rft_book`` copies at -O0.
      - killed (check failed)
    * - m36
      - syst
-     - ``rft_syst.sv:464``
+     - ``rft_syst.sv:478``
      - index off by one
      - unit/syst ratio_random_books_1
      - killed (assertion)

@@ -170,7 +170,9 @@ left it because later RTL changes removed their lines and m09 when
 clean-clone run below all 30 rows were judged on the current RTL: 28 were
 killed, 10 of them through an assertion and 2 through the cycle watchdog,
 and m06 and m37 survived and are waived with their reasons
-(`doc/verification.rst` lists every row).
+(`doc/verification.rst` lists every row). After the instrument and threshold
+tables moved into their own modules, the seven rows in the changed files
+(m01, m02, m03, m14, m19, m25, m36) were run again and all were killed.
 
 A clean-clone run of `.ci/run` on this machine (eight cores, `JOBS=8`, an
 empty HOME, with nothing else running) passed all six targets in 34 minutes
