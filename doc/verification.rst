@@ -770,9 +770,10 @@ and where the diff loses it, takes the nearest copy of the old text within 200
 lines. The old line number is not trusted just because it still holds the old
 text, because another copy of the same text can move onto it. After the
 instrument table left ``rft_rx``, line 257 held the tag update's ``if
-(header_pass) begin``, while the line of m03 had moved to 284. A row whose old text is gone is reported as ``line gone``, and one with
-two copies equally near as ``line ambiguous``. The row's printed line then
-gives both line numbers.
+(header_pass) begin``, while the line of m03 had moved to 284. A row whose
+old text is gone is reported as ``line gone``, and one with two copies equally
+near as ``line ambiguous``. The row's printed line then gives both line
+numbers.
 
 A fault is killed when its test fails, which includes an assertion and the
 testbench's cycle watchdog. A build error, a line that has gone, a wall-clock
