@@ -174,6 +174,12 @@ and m06 and m37 survived and are waived with their reasons
 (`doc/verification.rst` lists every row). After the instrument and threshold
 tables moved into their own modules, the seven rows in the changed files
 (m01, m02, m03, m14, m19, m25, m36) were run again and all were killed.
+Two more faults were planted by hand on copies for the checks that came with
+the table move: a `rft_dec` that sends a wrong line tag fails the tag check
+of `startup`, `event_span`, `tag_reuse` and `bad_frame`, and a job that keeps
+its spread's previous definition fails the `syst_stale` proof in both
+builds, which now runs to depth 20 because depth 16 ended before such a job
+reached the tail in the ratio build.
 
 A clean-clone run of `.ci/run` on this machine (eight cores, `JOBS=8`, an
 empty HOME, with nothing else running) passed all six targets in 34 minutes
@@ -425,8 +431,7 @@ decision within the specification's bounds, and none hangs the block.
   the rule that the specification gives (zero, or a frame of that line that
   had a message applied or buffered), and whether that frame still had
   journal entries when the job started is not visible at the ports, so it
-  is not checked. The tag check has not been run against a copy of the RTL
-  with a planted tag fault.
+  is not checked.
 - `rollback_order` cannot tell arrival order from the earlier line-A-first
   order at the ports: a frame whose bad end waits behind a rollback has no
   journal entries yet, so both orders give the same books, counters and
@@ -458,10 +463,6 @@ decision within the specification's bounds, and none hangs the block.
   reduced sizes shrink it less than the layout needs: a plain Yosys
   synthesis of `rft_syst` alone at 4 levels and 64 spreads gives 33,658
   flops (29,971 before the spread table and the job's definition moved in).
-- An instrument disabled on one channel, moved while disabled and enabled
-  again on a channel that it had used before gets no raise of F on that
-  channel, because only a change of an enabled instrument raises F. A
-  snapshot older than its last final messages there could then be accepted.
 - A table write that meets a job of its own spread is not tested at the
   top level, because the specification leaves that order free per register.
   The read-back data of the threshold table is checked in simulation
