@@ -23,23 +23,35 @@ macro_libs=$(ls "$platform"/lib/NLDM/fakeregfile_*.lib | tr '\n' ' ')
 export RFT_MACRO_LIBS=$macro_libs
 
 status=0
-printf '%-10s %10s %12s %10s\n' unit cells area_um2 wns_ps > "$build/summary.txt"
+printf '%-10s %10s %12s %10s %10s %10s %12s %s\n' unit cells area_um2 wns_ps peak_mb seconds boundary_ps \
+  boundary_path > "$build/summary.txt"
 for unit in $units; do
   export RFT_SDC=$root/syn/rft.sdc RFT_SYNTH_DIR=$build RFT_LIB_DIR=$build/lib RFT_FILELIST=$build/synth.f RFT_TOP=$unit
-  if ! TMPDIR=/tmp yosys -q -l "$build/$unit.yosys.log" -c "$root/syn/synth.tcl"; then
+  start=$(date +%s)
+  if ! TMPDIR=/tmp /usr/bin/time -f %M -o "$build/$unit.yosys.peak" \
+    yosys -q -l "$build/$unit.yosys.log" -c "$root/syn/synth.tcl"; then
     echo "synthesis of $unit failed; see $build/$unit.yosys.log"
     status=1
     continue
   fi
-  openroad -no_splash -exit "$root/syn/sta.tcl" > "$build/$unit.timing.txt" 2>&1 || status=1
+  /usr/bin/time -f %M -o "$build/$unit.sta.peak" openroad -no_splash -exit "$root/syn/sta.tcl" \
+    > "$build/$unit.timing.txt" 2>&1 || status=1
+  seconds=$(( $(date +%s) - start ))
+  peak_mb=$(cat "$build/$unit.yosys.peak" "$build/$unit.sta.peak" | sort -n | tail -n 1 | awk '{print int($1 / 1024)}')
   cells=$(awk '/cells$/ {n = $1} END {print n}' "$build/$unit.stat")
   area=$(awk '/Chip area/ {a = $NF} END {print a}' "$build/$unit.stat")
   wns=$(awk '/^wns/ {w = $NF} END {print w}' "$build/$unit.timing.txt")
+  # Worst of the two boundary paths, as slack, start and end
+  boundary=$(awk '/^boundary paths/ {on = 1} !on {next}
+    /^Startpoint:/ {start = $2} /^Endpoint:/ {end = $2}
+    / slack / {if (b == "" || $1 + 0 < b + 0) {b = $1; path = start ">" end}}
+    END {print b, path}' "$build/$unit.timing.txt")
   if [ -z "$wns" ] || [ -z "$cells" ]; then
     echo "no timing or cell count for $unit"
     status=1
   fi
-  printf '%-10s %10s %12s %10s\n' "$unit" "$cells" "$area" "$wns" >> "$build/summary.txt"
+  printf '%-10s %10s %12s %10s %10s %10s %12s %s\n' "$unit" "$cells" "$area" "$wns" "$peak_mb" "$seconds" \
+    $boundary >> "$build/summary.txt"
 done
 cat "$build/summary.txt"
 exit $status

@@ -25,5 +25,5 @@ report_tns -digits 1
 
 # Worst paths that cross the unit boundary, from an input port and to an output port
 puts "boundary paths"
-report_checks -path_delay max -from [all_inputs -no_clocks] -format end -digits 1
-report_checks -path_delay max -to [all_outputs] -format end -digits 1
+report_checks -path_delay max -from [all_inputs -no_clocks] -format full -digits 1
+report_checks -path_delay max -to [all_outputs] -format full -digits 1
