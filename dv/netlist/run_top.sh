@@ -30,9 +30,11 @@ printf '%s\n' "$work/rft_tb_netlist.svh" "$root/rtl/rft_pkg.sv" "$netlist" "$cel
 update "$work/netlist.f"
 printf '%s\n' "$tests" > "$work/tests.list"
 # The netlist model is compiled without optimisation, because at -O1 its C++ takes far longer
-# to build than the test takes to run
+# to build than the test takes to run. CXX_OPT holds make variables for Verilator's generated
+# Makefile, so a bare -O0 there would reach make as its output-sync option.
+cxx_opt="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 if ! /usr/bin/time -f "peak_kb %M seconds %e" -o "$work/build.time" make -C "$root/dv/tb" build \
-  BUILD="$work/tb" FILELIST="$work/netlist.f" JOBS="${JOBS:-2}" CXX_OPT=-O0 > "$work/build.out" 2>&1; then
+  BUILD="$work/tb" FILELIST="$work/netlist.f" JOBS="${JOBS:-2}" CXX_OPT="$cxx_opt" > "$work/build.out" 2>&1; then
   echo "FAIL testbench build; see $work/build.out and $work/tb/build.log"
   exit 1
 fi
@@ -40,7 +42,7 @@ echo "build $(cat "$work/build.time")"
 
 # Tests
 if ! /usr/bin/time -f "peak_kb %M seconds %e" -o "$work/run.time" make -C "$root/dv/tb" run \
-  BUILD="$work/tb" FILELIST="$work/netlist.f" CXX_OPT=-O0 LIST="$work/tests.list" > "$work/run.out" 2>&1; then
+  BUILD="$work/tb" FILELIST="$work/netlist.f" CXX_OPT="$cxx_opt" LIST="$work/tests.list" > "$work/run.out" 2>&1; then
   grep -E '^(PASS|FAIL)' "$work/run.out" || tail -5 "$work/run.out"
   echo "FAIL rft_top netlist test; see $work/run.out"
   exit 1
