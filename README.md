@@ -220,41 +220,47 @@ compiles every object again). Top-level copies build with the testbench's
 own options (the design at -O1), because m14's test ran for about 360 s at
 -O0 before the cycle watchdog stopped it.
 
-Synthesis before placement, measured by `make synth` (Yosys and ABC on ASAP7
-RVT cells at the slow corner, each unit of the calendar build on its own, RAM
-arrays as macro black boxes, then OpenROAD `repair_design` and timing against
-2.56 ns with a quarter of the period assumed outside each unit port, except
-where the row says otherwise). Nets of thousands of loads are left
-unbuffered before placement, so these figures overstate the problem where
-such a net is on the path. `make synth` now reads the port budget of
-`syn/rft.sdc` (half of the period less a 256 ps route and skew reserve on
-each side of a unit port), and only `rft_csr` has been synthesized with it.
+Synthesis before placement, measured by `make synth` on commit 23352b6 (Yosys
+and ABC on ASAP7 RVT cells at the slow corner, each unit of the calendar build
+on its own at full size, RAM arrays as macro black boxes, then OpenROAD
+`repair_design` and timing against 2.56 ns). Every unit port has the budget of
+`syn/rft.sdc`, which is half of the period less a 256 ps route and skew
+reserve on each side. The boundary path is the worst path from an input port
+or to an output port. Peak memory is the larger of the Yosys and OpenROAD
+peaks, and the time covers both. Nets of high fan-out are left unbuffered
+before placement, so these figures overstate the problem where such a net is
+on the path.
 
-| unit | cells | worst slack (ps) | RTL |
-| --- | --- | --- | --- |
-| rft_rx | 5,081 | -775 | before the checksum reset |
-| rft_arb | 30,183 | -759 | before the table move and the drain order |
-| rft_book | 151,264 | -15,215 | before the journal chain |
-| rft_recov | 65,379 | -3,947 | before the replay queue and the journal chain |
-| rft_syst | 322,893 | -710 | before the event-state change |
-| rft_dec | 40,922 | -48,042 | before the table move |
-| rft_csr | 9,975 | -1,054 | current, with the `syn/rft.sdc` budget (86,969 cells and -1,737 ps before the tables moved out) |
+| unit | cells | worst slack (ps) | worst boundary path | boundary slack (ps) | peak memory (MB) | time (s) |
+| --- | --- | --- | --- | --- | --- | --- |
+| rft_rx | 8,542 | -1,055.9 | `table_req[40]` to a flop | -885.6 | 229 | 25 |
+| rft_arb | 30,800 | -1,890.7 | `cls_ready` to the write enable of the line A queue RAM | -1,890.7 | 337 | 70 |
+| rft_book | 210,079 | -49,271.0 | `cls_valid` to the read enable of the ask RAM of book copy 0 | -7,517.0 | 1,461 | 814 |
+| rft_recov | 84,784 | -11,147.4 | `pool_push[111]` to the write enable of a pool link RAM | -11,147.4 | 635 | 755 |
+| rft_syst | 338,416 | -3,203.6 | `rollback_active` to `issue_valid` | -3,203.6 | 1,554 | 559 |
+| rft_dec | 97,715 | -58,960.3 | `tail[5683]` to a flop | -58,960.3 | 738 | 304 |
+| rft_csr | 9,975 | -1,054.4 | `table_rsp_valid[1]` to `s_axil_rvalid` | -430.1 | 241 | 18 |
 
-The worst `rft_book` path is now ten cells from a row-select register with
-1,283 unbuffered loads (before the rework it was 26 cells of logic through
-the read-modify-write loop, at -9,449 ps). The worst `rft_dec` path ends at
-the bank write enable of the ladder result RAM, driven from `tail_valid`
-without buffering. The earlier table gave -2,501 ps for `rft_dec`, which was
-its decision admission path from `m_axis_dec_tready`, not its worst path. On
-the RTL before the table move that path had +600 ps, because the candidates are now loaded
-into free slots and the admission only marks them valid. The worst `rft_arb`
-path ends at the write enable of the line A queue RAM from `a_end`, also
-unbuffered, and its worst path to a flop has -89 ps. The earlier -622 ps was
-that flop figure. The worst `rft_csr` path starts at the counter bank's read
-address register, whose fan-out of about 450 loads is left unbuffered before
-placement. Its worst path that crosses the unit boundary is -430.1 ps, from
-the owners' table answer on `table_rsp_valid` straight to `s_axil_rvalid`,
-which the port budget of both sides leaves no time for (see known issues).
+Flop names do not survive synthesis, so a path that ends at a flop names only
+its start. The worst `rft_book` path is a single NOR2 cell that drives the
+bank write enable of the ask RAM of book copy 0, 50 loads with no buffer, in
+51.7 ns. The worst `rft_dec` path passes the bank write enable of the ladder
+result RAM, an AND of `tail_valid` with 218 loads that takes 31.8 ns alone
+without buffering. The worst `rft_recov` path ends at the write enable of a
+pool link RAM, after two cells on unbuffered nets that take 5.0 ns and 2.8 ns.
+In `rft_arb` the classifier's `cls_ready` reaches the write enable of the line
+A queue RAM through seven cells, the last of which takes 1.6 ns on its
+fan-out. The worst `rft_rx` and `rft_csr` paths start at a flop whose output
+and first inverter take 1.6 ns and 3.1 ns on an unbuffered fan-out. The
+`rft_csr` boundary path is the owners' table answer on `table_rsp_valid`
+straight to `s_axil_rvalid`, which the port budget of both sides leaves no
+time for (see known issues).
+
+The worst `rft_syst` path runs through the scheduler from `rollback_active`
+to `issue_valid` with no flop between, 18 cells and 2.9 ns of logic. Like the
+`rft_csr` boundary path, a path that crosses a unit with no flop has less than
+no time under the port budget, because the external delays at its two ends
+add up to 2,816 ps, more than the period.
 
 Placed timing, measured by `make pnr-place` (OpenROAD-flow-scripts on ASAP7,
 each unit of the calendar build on its own at full size, RAMs over 4,096 bits
@@ -298,14 +304,17 @@ The whole-block netlist, `make netlist`, is synthesized by the flow's own
 synthesis step at 16 instruments, 4 levels, 8 spreads, a 64-entry journal, a
 128-entry pool, a 32-entry window, 16 staging entries and 64-entry line
 queues (channels, legs, book copies, the decision queue and every width at
-full size), giving 348,304 cells with 196 register-file macros in 73
-minutes. In Icarus, started from unknown values, 8 of its 12 control outputs
-are unknown before reset, and all 12 are known in each of 400 idle cycles
-after reset (`dv/netlist/run_top_x.sh`). The `startup` test against this
-netlist (`dv/netlist/run_top.sh`) has not run, because its Verilator build
-was stopped by the kernel's out-of-memory killer. The `rft_rx` netlist of a
-layout run, started from unknown values in Icarus, leaves reset with every
-control output known and passes 12 frames (`dv/netlist/run_rx.sh`).
+full size). On commit 23352b6 it gives 448,322 cells with 76 register-file
+macros in 27 minutes, with a peak of 1.8 GB. In Icarus, started from unknown
+values, 8 of its 12 control outputs are unknown before reset, and all 12 are
+known in each of 400 idle cycles after reset (`dv/netlist/run_top_x.sh`, 105 s
+and 4.9 GB to compile, 172 s to run). The `startup` test against this netlist
+(`dv/netlist/run_top.sh`) has not run. Its Verilator build stayed at 4.8 GB,
+so it fits the machine, but after 31 minutes it was still inside Verilator,
+with no C++ written, and it was stopped. The testbench has not been tried in
+Icarus. The `rft_rx` netlist of a layout run, started from unknown values in
+Icarus, leaves reset with every control output known and passes 12 frames
+(`dv/netlist/run_rx.sh`).
 
 ## Known issues
 
@@ -326,17 +335,17 @@ decision within the specification's bounds, and none hangs the block.
   has a reduced configuration, but no unit has been placed or routed since,
   nor against the new port budget of `syn/rft.sdc`, and `syn/config.mk`
   still names the reduced configurations of the earlier RTL. The whole block
-  has not been synthesized at full size. Before placement (`make synth`) `rft_book` misses by 15.2 ns on
-  nets of over 1,200 unbuffered loads, `rft_dec` by 48.0 ns on the
-  unbuffered bank write enable of its ladder result RAM, and `rft_arb` by
-  759 ps on the unbuffered write enable of the line A queue RAM (89 ps on
-  its worst path to a flop). The compare, take and expiry chain of `rft_arb`
-  is still deep logic.
-- The whole-block netlist (`make netlist`) has passed only its reset check.
-  The Verilator build for `startup` against it was stopped by the kernel's
-  out-of-memory killer, and `make netlist` has not run from start to end.
-  The netlist that passed was synthesized from the RTL before the last book,
-  journal, arbiter and decision changes.
+  has not been synthesized at full size. Before placement (`make synth`)
+  every unit misses. `rft_dec` misses by 59.0 ns and `rft_book` by 49.3 ns,
+  each on the unbuffered bank write enable of a RAM, `rft_recov` by 11.1 ns
+  at the write enable of a pool link RAM, and `rft_arb` by 1.9 ns from
+  `cls_ready` to the write enable of the line A queue RAM. The compare, take
+  and expiry chain of `rft_arb` is still deep logic.
+- The whole-block netlist (`make netlist`) has passed its synthesis and its
+  reset check from unknown values, but not the `startup` test, so `make
+  netlist` fails. The Verilator build of the testbench around the
+  448,322-cell netlist was stopped after 31 minutes at 4.8 GB, still inside
+  Verilator with no C++ written. The testbench has not been run in Icarus.
 - `.ci/run` took 34 minutes 16 s on eight cores in its last clean-clone
   run, against the aim of half an hour, and it has not been measured pinned
   to two cores (target 100 minutes). Its 10,082 s of CPU suggest about 85
