@@ -311,8 +311,9 @@ known in each of 400 idle cycles after reset (`dv/netlist/run_top_x.sh`, 105 s
 and 4.9 GB to compile, 172 s to run). The `startup` test against this netlist
 (`dv/netlist/run_top.sh`) has not run. Its Verilator build stayed at 4.8 GB,
 so it fits the machine, but after 31 minutes it was still inside Verilator,
-with no C++ written, and it was stopped. The testbench has not been tried in
-Icarus. The `rft_rx` netlist of a layout run, started from unknown values in
+with no C++ written, and it was stopped. The testbench does not compile in
+Icarus 13, which stops at the first structure literal with member names in
+`rft_pkg`. The `rft_rx` netlist of a layout run, started from unknown values in
 Icarus, leaves reset with every control output known and passes 12 frames
 (`dv/netlist/run_rx.sh`).
 
@@ -345,7 +346,8 @@ decision within the specification's bounds, and none hangs the block.
   reset check from unknown values, but not the `startup` test, so `make
   netlist` fails. The Verilator build of the testbench around the
   448,322-cell netlist was stopped after 31 minutes at 4.8 GB, still inside
-  Verilator with no C++ written. The testbench has not been run in Icarus.
+  Verilator with no C++ written. Icarus 13 cannot compile the testbench,
+  because it does not parse the structure literals of `rft_pkg`.
 - `.ci/run` took 34 minutes 16 s on eight cores in its last clean-clone
   run, against the aim of half an hour, and it has not been measured pinned
   to two cores (target 100 minutes). Its 10,082 s of CPU suggest about 85
