@@ -248,7 +248,7 @@ on the path.
 | rft_recov | 84,784 | -11,147.4 | `pool_push[111]` to the write enable of a pool link RAM | -11,147.4 | 635 | 755 |
 | rft_syst | 338,416 | -3,203.6 | `rollback_active` to `issue_valid` | -3,203.6 | 1,554 | 559 |
 | rft_dec | 97,715 | -58,960.3 | `tail[5683]` to a flop | -58,960.3 | 738 | 304 |
-| rft_csr | 9,975 | -1,054.4 | `table_rsp_valid[1]` to `s_axil_rvalid` | -430.1 | 241 | 18 |
+| rft_csr | 10,046 | -825.5 | `s_axil_awaddr[15]` to a flop | +358.2 | 241 | 21 |
 
 Flop names do not survive synthesis, so a path that ends at a flop names only
 its start. The worst `rft_book` path is a single NOR2 cell that drives the
@@ -261,15 +261,18 @@ In `rft_arb` the classifier's `cls_ready` reaches the write enable of the line
 A queue RAM through seven cells, the last of which takes 1.6 ns on its
 fan-out. The worst `rft_rx` and `rft_csr` paths start at a flop whose output
 and first inverter take 1.6 ns and 3.1 ns on an unbuffered fan-out. The
-`rft_csr` boundary path is the owners' table answer on `table_rsp_valid`
-straight to `s_axil_rvalid`, which the port budget of both sides leaves no
-time for (see known issues).
+`rft_csr` row was measured on the RTL after commit 23352b6, in which every
+AXI4-Lite output comes from a flop and the owners' table answer goes only
+into flops. Its synthesis finds no path from an input port to an output port
+(the earlier path from `table_rsp_valid` to `s_axil_rvalid` had -430.1 ps),
+and its worst path to an output port, from a flop to `s_axil_wready`, has
++936.3 ps.
 
 The worst `rft_syst` path runs through the scheduler from `rollback_active`
-to `issue_valid` with no flop between, 18 cells and 2.9 ns of logic. Like the
-`rft_csr` boundary path, a path that crosses a unit with no flop has less than
-no time under the port budget, because the external delays at its two ends
-add up to 2,816 ps, more than the period.
+to `issue_valid` with no flop between, 18 cells and 2.9 ns of logic. A path
+that crosses a unit with no flop has less than no time under the port budget,
+because the external delays at its two ends add up to 2,816 ps, more than
+the period (see known issues).
 
 Placed timing, measured by `make pnr-place` (OpenROAD-flow-scripts on ASAP7,
 each unit of the calendar build on its own at full size, RAMs over 4,096 bits
