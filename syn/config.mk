@@ -63,10 +63,11 @@ export CORE_ASPECT_RATIO = 1
 endif
 export PLACE_DENSITY ?= 0.60
 
-# Pins on two layers each way, 1 track apart
+# Pins on two layers each way, 1 track apart, with the clock pin placed first on its own
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export PRE_IO_PLACEMENT_TCL = $(RFT_ROOT)/syn/rft_pins.tcl
 
 # Placement without the timing-driven and routability-driven passes of global placement,
 # because those passes took longer than an hour when every unit had the whole register block
