@@ -8,8 +8,8 @@ RFT_UNIT ?= rft_rx
 # quantities, sequences and tags keep their widths, so every kind of path stays in the unit.
 
 # Two channels instead of four. The sequence state and the gap timer are one copy per channel
-# and the channel index keeps its two bits, so only the channel mux loses a level. Synthesis
-# gives 29,941 cells against 41,408 at full size.
+# and the channel index keeps its two bits, so only the channel mux loses a level. The flow's
+# synthesis gives 32,595 cells. The earlier RTL gave 41,408 at full size.
 RFT_CFG_rft_arb = '{instruments:256,levels:10,spreads:64,channels:2,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:256,pool_depth:1024,window_depth:128,staging_depth:64,line_queue_depth:256,decision_queue_depth:16,tag_width:8,seq_width:32}
 
 # Four levels instead of ten for the array. The cells, the merge and the walks keep their
