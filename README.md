@@ -280,19 +280,58 @@ setup and hold at WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C) after
 routing with extracted parasitics). The flow runs unit by unit, because the
 block is far over 40,000 cells, and a unit past about 40,000 cells runs at a
 reduced configuration that keeps every kind of path (`syn/config.mk` gives
-each with its reason, and `doc/design.rst` the cell counts).
+each with its reason). The figures below come from `scripts/pnr.sh UNIT
+finish` on the RTL of commit 2dffe25, one unit at a time on four cores.
 
 | unit | configuration | cells | macros | setup WC / BC (ps) | hold WC / BC (ps) | unrouted nets | route DRC |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| rft_rx | full size | 9,057 | 0 | +954.3 / +1,511.9 | +82.6 / +36.8 | 0 | 2 |
+| rft_rx | full size | 13,551 | 0 | +163.4 / +717.5 | +86.5 / +11.9 | 0 | 0 |
+| rft_csr | full size | 19,490 | 0 | -496.9 / -368.4 | -19.3 / -73.6 | 0 | 0 |
 
-The two DRC violations of `rft_rx` are metal spacing on M5 at the die edge,
-between the clock pin and its neighbouring input pins, which the pin placer
-put one track apart. A second run with pins two tracks apart, on a die
-doubled to 278 um, stopped in clock tree synthesis at the flow's buffer
-limit (RSZ-0060). `rft_arb` at two channels is set up for `make pnr`, but
-its route was stopped unfinished to free the machine. The other units have
-not been routed (see known issues).
+The clock pin is placed on its own in the middle of the bottom edge, halfway
+between two M5 power stripes, and no other pin is placed within 2 um of it
+on that edge (`syn/rft_pins.tcl`). With data pins one track away, the router
+had left two M5 spacing violations between the clock pin and its neighbours.
+The `rft_rx` run took 40 minutes, with a peak of 7.0 GB in detailed routing.
+Its worst setup path runs from the control input `ctrl[266]` to the frame end
+register, through 12 logic cells.
+
+`rft_csr` routes with every net routed and no DRC violation in 39 minutes
+(peak 6.0 GB in detailed routing), but fails timing at 34 endpoints. Its worst setup path runs
+from `table_rsp_valid[0]` to `s_axil_bvalid` and its worst hold path from
+`table_rsp[79]` to `s_axil_rdata[15]`. Both are the combinational AXI4-Lite
+response path from the owners' table answer (see known issues).
+
+`rft_arb` at two channels (32,595 cells and 12 macros after synthesis, die
+138 um) stopped in clock tree synthesis after 33 minutes, so it has no routed
+figures. A timing run of the stopped database, with placement parasitics,
+gives these worst paths:
+
+| path | check | slack at the stop (ps) |
+| --- | --- | --- |
+| `b_end[8]` to `journal_wait`, 10 logic cells | setup WC | -756.7 |
+| `cls_ready` to `redo_ready` | setup WC | -722.3 |
+| `a_end_valid` to the write mask of a line A queue macro | setup WC | -504.9 |
+| `b_end[11]` to `u_channels.line_end[25]`, one input buffer | hold BC | -277.1 |
+
+The first two are combinational paths from an input port to an output port.
+The port budget of `syn/rft.sdc` leaves such a path no time at all (1,408 ps
+outside on each side of a 2,560 ps period), so they can only be met by a
+register on one side, which changes the arbiter's latency and is left to
+the RTL. Inputs that go straight to a flop need about 300 ps of hold delay,
+because the port's minimum delay (-64 ps) is taken against an ideal clock
+while the flops see 169 ps to 332 ps of clock tree. Hold repair added 15.8 %
+of area in buffers, 3,852 endpoints failed hold before it and 188 after, and
+detailed placement could not legalize 256 of the new buffers (DPL-0036),
+which stopped the run.
+
+`rft_dec` gives 122,757 cells at full size. With 4 levels and 16 spreads it
+still has 64,145, and with 64 instruments, 4 levels and 8 spreads 140,436,
+because its RAMs then fall under 4,096 bits and move into flops. No
+configuration under 40,000 cells has been found, so it was not laid out.
+`rft_recov`, `rft_book` and `rft_syst` were not run, for lack of time. The
+flow's synthesis of `rft_recov` at full size was stopped after 40 minutes
+without a cell count.
 
 The whole-block netlist, `make netlist`, is synthesized by the flow's own
 synthesis step at 16 instruments, 4 levels, 8 spreads, a 64-entry journal, a
@@ -303,30 +342,37 @@ minutes. In Icarus, started from unknown values, 8 of its 12 control outputs
 are unknown before reset, and all 12 are known in each of 400 idle cycles
 after reset (`dv/netlist/run_top_x.sh`). The `startup` test against this
 netlist (`dv/netlist/run_top.sh`) has not run, because its Verilator build
-was stopped by the kernel's out-of-memory killer. The `rft_rx` netlist of a
-layout run, started from unknown values in Icarus, leaves reset with every
-control output known and passes 12 frames (`dv/netlist/run_rx.sh`).
+was stopped by the kernel's out-of-memory killer. The `rft_rx` netlist of the
+layout run above, started from unknown values in Icarus, fails
+`dv/netlist/run_rx.sh` with 37 errors. Control outputs are unknown in four
+cycles near 1.36 us, every one of the 31 messages seen is flagged, with
+unknown bits in its low byte (the frame tag), and 11 frames end good where
+12 were expected. The netlist of an earlier `rft_rx`, before its control struct and own
+instrument table, passed all 12 frames. Whether the netlist or the updated
+testbench is at fault has not been found.
 
 ## Known issues
 
 Each line is a missing feature, a missed target or a known weakness, with its
 reason. Release 1.0 is not made, because the list below still has a missed
-timing target, a layout that covers one unit, and a netlist test that has not
-run its top-level test. None of the items below corrupts a book or loses a
+timing target, a layout that passes on one unit only, a netlist test that has
+not run its top-level test and one that fails. None of the items below corrupts a book or loses a
 decision within the specification's bounds, and none hangs the block.
 
 - Timing closure is not shown. This was the second attempt, so the miss is
-  listed with its best figures. `make pnr` routed `rft_rx` alone, with every
-  net routed and no negative setup or hold slack at WC and BC, but with two
-  router DRC violations between the clock pin and its neighbours, so `make
-  pnr` fails (the table above). `rft_arb` at two channels is configured for
-  `make pnr`, but its route did not finish on the shared machine. Rows,
-  ladders and tables now follow the configuration and the tables have moved
-  out of `rft_csr` (9,975 cells at full size, from 86,969), so every unit now
-  has a reduced configuration, but no unit has been placed or routed since,
-  nor against the new port budget of `syn/rft.sdc`, and `syn/config.mk`
-  still names the reduced configurations of the earlier RTL. The whole block
-  has not been synthesized at full size. Before placement (`make synth`) `rft_book` misses by 15.2 ns on
+  listed with its best figures. `make pnr` now routes `rft_rx` with every net
+  routed, no router DRC violation and no negative setup or hold slack at WC
+  and BC, but `make pnr` still fails, because `rft_arb` at two channels stops
+  in clock tree synthesis (the layout table and its notes above). Under the
+  port budget of `syn/rft.sdc` a combinational path from an input port to an
+  output port cannot be met, and `rft_arb` (`journal_wait`, `redo_ready`)
+  and `rft_csr` (the AXI4-Lite responses) have such paths. `rft_csr` routes cleanly but fails
+  setup by 496.9 ps and hold by 73.6 ps on its response path. `rft_dec`
+  has no configuration under 40,000 cells, and `rft_recov`, `rft_book` and
+  `rft_syst` have not been laid out since the tables moved into the units.
+  `syn/config.mk` still names the reduced configuration of `rft_syst` from
+  the earlier RTL. The whole block has not been synthesized at full size.
+  Before placement (`make synth`) `rft_book` misses by 15.2 ns on
   nets of over 1,200 unbuffered loads, `rft_dec` by 48.0 ns on the
   unbuffered bank write enable of its ladder result RAM, and `rft_arb` by
   759 ps on the unbuffered write enable of the line A queue RAM (89 ps on
@@ -337,6 +383,9 @@ decision within the specification's bounds, and none hangs the block.
   out-of-memory killer, and `make netlist` has not run from start to end.
   The netlist that passed was synthesized from the RTL before the last book,
   journal, arbiter and decision changes.
+- The gate-level test of the `rft_rx` layout netlist (`dv/netlist/run_rx.sh`)
+  fails with 37 errors (see the layout section). It last passed on an
+  earlier `rft_rx`.
 - `.ci/run` took 34 minutes 16 s on eight cores in its last clean-clone
   run, against the aim of half an hour, and it has not been measured pinned
   to two cores (target 100 minutes). Its 10,082 s of CPU suggest about 85
