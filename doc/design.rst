@@ -1038,7 +1038,7 @@ synthesis to 128,135 after placement.
      - ``make pnr``
    * - ``rft_arb``
      - 2 channels
-     - 29,941 (41,408 at full size)
+     - 32,595
      - ``make pnr``
    * - ``rft_csr``
      - 16 instruments, 4 spreads
@@ -1046,7 +1046,7 @@ synthesis to 128,135 after placement.
      - ``make pnr-place``
    * - ``rft_dec``
      - full size
-     - 55,394 (51,210 with 16 spreads)
+     - 122,757 (64,145 with 4 levels and 16 spreads)
      - ``make pnr-place``
    * - ``rft_syst``
      - 4 levels
@@ -1061,8 +1061,9 @@ synthesis to 128,135 after placement.
      - 69,615 with 64 instruments, 4 levels, journal 64, pool 256, window 64 and staging 32
      - ``make pnr-place``
 
-``rft_dec``, ``rft_syst``, ``rft_book`` and ``rft_recov`` have no
-configuration under the limit. Their rows and ladders are typed with
+The counts of ``rft_arb`` and ``rft_dec`` were taken on the RTL after the
+tables moved into the units, and the others before. ``rft_dec``, ``rft_syst``,
+``rft_book`` and ``rft_recov`` have no configuration under the limit. Their rows and ladders are typed with
 ``RFT_LEVELS_MAX`` levels whatever ``CFG.levels`` is, so fewer levels or
 spreads leave most of the flops in place. A smaller depth can even add cells,
 because a RAM of 4,096 bits or less moves from the macros into flops. For
@@ -1115,8 +1116,8 @@ and passes the configuration of ``dv/netlist/top_cfg.txt`` as ``CFG``:
 Channels, legs, book copies, the decision queue and the tag and sequence
 widths stay at their full size. The testbench uses 16 instruments and 8
 spreads, so every instrument and spread it configures is still there. At
-this configuration the netlist has about 350,000 cells, 196 of them
-register-file macros, and its synthesis takes over an hour.
+this configuration the netlist has 448,322 cells, 76 of them register-file
+macros, and its synthesis takes about 27 minutes.
 
 ``make netlist`` synthesizes the netlist and runs two checks on it:
 
