@@ -7,7 +7,9 @@ reach
 order: mode bmc
 reach: mode cover
 depth 30
-order: timeout 900
+# The limit only stops a hung run. The order run took 415 s to 836 s on our
+# eight-core machine, depending on its load, so 900 s was too close.
+order: timeout 1800
 reach: timeout 600
 
 [engines]
