@@ -740,15 +740,9 @@ reported by ``make test`` and is only shown here. The order checkers are
 vacuous in a cycle whose inputs were not ordered for the whole window, which
 the unit testbenches do not measure.
 
-The table gives the wall-clock seconds of each run in a complete run of
-``make formal`` with ``FORMAL_JOBS=3`` on a machine shared with other jobs at
-a load of about 15, which passed all 26 runs in 1,424 s. A list schedule of
-these times for 8 cores, in the current job order, ends after 596 s and is set
-by the top-level build, but ``make formal`` has not been timed on 8 free cores.
-The final run with the current job order, at a load above 20, passed 25 runs
-in 2,904 s. Its ``sva_syst_calendar`` build reached the 1,200 s limit and
-failed. That build and its testbench passed when run again on their own (151
-s).
+The table gives the wall-clock seconds of each run in the clean-clone run of
+``.ci/run`` on eight cores with nothing else running (``JOBS=8``), which
+passed all 26 runs in in s. The journal order proof sets that time.
 
 .. list-table:: Last formal run
    :header-rows: 1
@@ -758,43 +752,43 @@ s).
      - time (s)
    * - syst_walk ratio_bid, ratio_ask
      - pass, pass
-     - 58, 28
+     - 50, 46
    * - syst_walk calendar_bid, calendar_ask
      - pass, pass
-     - 22, 14
+     - 18, 22
    * - syst_stale calendar, ratio
      - pass, pass
-     - 14, 19
+     - 3, 5
    * - secded
      - pass
-     - 83
+     - 166
    * - book_ops
      - pass
-     - 12
+     - 5
    * - rx_ports
      - pass
-     - 7
+     - 1
    * - csr_axil
      - pass
-     - 20
+     - 42
    * - arb_order
      - pass
-     - 12
+     - 7
    * - arb_journal order, reach
      - pass, pass (cover reached)
-     - 415, 116
+     - 566, 207
    * - dec_ports
      - pass
-     - 61
+     - 39
    * - sva_book
-     - pass (14 tests)
-     - 144
+     - pass (17 tests)
+     - 122
    * - sva_syst_calendar, sva_syst_ratio
-     - pass (21 and 22 tests)
-     - 187, 196
+     - pass (25 and 26 tests)
+     - 109, 150
    * - sva_top, nine tests
      - pass
-     - 596 with the build
+     - 255 with the build
 
 Mutation testing
 ----------------

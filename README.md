@@ -160,7 +160,7 @@ every core), each failing at its own time limit. The ratio-build walk and
 merge proofs are decided by k-induction with helper assertions at 16-bit leg
 prices, and the classifier with the undo journal is proved to apply every
 sequence exactly once and in order to a depth of 30 cycles. All 26 runs
-pass, in 530 s on eight cores in the clean-clone run below. The proofs and what they leave out are
+pass, in 566 s on eight cores in the clean-clone run below. The proofs and what they leave out are
 described in `doc/verification.rst`. Murphi models, `make model` (outside
 CI): all four runs pass.
 
