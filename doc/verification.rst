@@ -863,8 +863,8 @@ gets a new test or an equivalence proof (eqy or mcy). At most two may be
 waived, each with its reason in the table.
 
 The last clean-clone run of ``.ci/run`` on eight cores (``make mutants``
-with six slots, 1,050 s) judged all 30 rows on the RTL after the table move:
-28 faults were killed, 10 of them through an assertion and 2 through the
+with six slots, 894 s, commit 23f1115) judged all 30 rows:
+28 faults were killed, 11 of them through an assertion and 1 through the
 cycle watchdog, and m06 and m37 survived as waived. The table below gives
 that run, with the line numbers of the current RTL, which the runner found
 by following each row's old text from the commit named in the table. No
@@ -1043,10 +1043,10 @@ coroutines unoptimised), and the ``rft_book`` copies at -O0.
      - killed (check failed)
    * - m30
      - csr
-     - ``rft_csr.sv:574``
+     - ``rft_csr.sv:593``
      - invert condition
      - tb startup 1
-     - killed (cycle watchdog)
+     - killed (assertion)
    * - m31
      - book
      - ``rft_book_errors.sv:130``
@@ -1061,7 +1061,7 @@ coroutines unoptimised), and the ``rft_book`` copies at -O0.
      - killed (assertion)
    * - m33
      - csr
-     - ``rft_csr.sv:317``
+     - ``rft_csr.sv:338``
      - fill flip
      - tb startup 1
      - killed (check failed)

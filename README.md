@@ -130,11 +130,11 @@ and that no republication was in the array. The test now starts its figures
 at the reset and enforces the bound on the events after it, which take 14
 cycles (16 in the ratio build).
 
-`make test` runs 467 tests and all pass, with
+`make test` runs 474 tests and all pass, with
 `dv/tests/cases/known_failures.txt` empty: the reference model's self-check
-(235), the register header check (5), the unit testbenches of `rft_book`
-(17) and `rft_syst` (51), and the top-level lists of the calendar build (77),
-the ratio build (77) and the reduced build (5). Each suite prints one line per test and a closing `N passed, N
+(240), the register header check (5), the unit testbenches of `rft_book`
+(17) and `rft_syst` (51), and the top-level lists of the calendar build (78),
+the ratio build (78) and the reduced build (5). Each suite prints one line per test and a closing `N passed, N
 failed` line. The decision scoreboard matches every live decision of the
 block to one decision of the reference model. A copy of the RTL whose
 `rft_dec` sends one decision twice fails `startup`, `book_ops`, `random`,
@@ -147,8 +147,8 @@ in `dv/tests/cases/coverage_exclusions`):
 
 | build | lines | branches | cover-point bins hit |
 | --- | --- | --- | --- |
-| calendar | 507 of 507 (100%) | 1,270 of 1,307 (97.2%) | 92 of 95 |
-| ratio | 523 of 523 (100%) | 1,287 of 1,333 (96.5%) | 88 of 91, 4 excluded |
+| calendar | 504 of 504 (100%) | 1,248 of 1,285 (97.1%) | 92 of 95 |
+| ratio | 520 of 520 (100%) | 1,266 of 1,311 (96.6%) | 88 of 91, 4 excluded |
 
 The target is 90% of lines and branches. The three bins not hit (line queue
 overflow on A and on B, and a snapshot frame dropped for lack of room) are
@@ -169,7 +169,7 @@ the RTL and run against its own test. The table started with 30 rows, six
 left it because later RTL changes removed their lines and m09 when
 `rft_book` was split, and seven were drawn anew (m31 to m37). In the
 clean-clone run below all 30 rows were judged on the current RTL: 28 were
-killed, 10 of them through an assertion and 2 through the cycle watchdog,
+killed, 11 of them through an assertion and 1 through the cycle watchdog,
 and m06 and m37 survived and are waived with their reasons
 (`doc/verification.rst` lists every row). After the instrument and threshold
 tables moved into their own modules, the seven rows in the changed files
@@ -181,22 +181,42 @@ its spread's previous definition fails the `syst_stale` proof in both
 builds, which now runs to depth 20 because depth 16 ended before such a job
 reached the tail in the ratio build.
 
-A clean-clone run of `.ci/run` on this machine (eight cores, `JOBS=8`, an
-empty HOME, with nothing else running) passed all six targets in 34 minutes
-16 s of wall time and 10,082 s of CPU (user + sys):
+`.ci/run` was timed on clean clones of the integration branch with an empty
+HOME, once on this eight-core machine with nothing else running (`JOBS=8`),
+and twice pinned to two of its cores with `JOBS=2` (`taskset -c 0,1`) while
+other work ran on the other six. Wall times in seconds:
 
-| target | wall time (s) |
-| --- | --- |
-| `make lint` | 85 |
-| `make test` | 351 |
-| `make elab` | 28 |
-| `make coverage` (reads the counters of `make test`) | 8 |
-| `make formal` | 530 |
-| `make mutants` (six slots) | 1,050 |
+| target | 8 cores, 23f1115 | 2 cores, 65ae905 | 2 cores, 72d0c88 |
+| --- | --- | --- | --- |
+| `make lint` | 12 | 10 | 16 |
+| `make test` | 580 | 1,443 | 1,309 |
+| `make elab` | 45 | 53 | 33 |
+| `make coverage` (reads the counters of `make test`) | 17 | 16 | 542 |
+| `make formal` | 566 | 1,843 | 1,383 |
+| `make mutants` | 894 | 1,599 | 1,281 |
+| whole run | 2,118 (35.3 minutes) | 4,967 (82.8 minutes) | 4,570 (76.2 minutes) |
 
-The half-hour aim is missed by about four minutes on eight cores, and no run
-has been made pinned to two cores (see known issues). The run before the
-build changes below took about 60 minutes on eight cores.
+The targets are 30 minutes on eight cores and 100 minutes on two. The
+eight-core run passed every target with 9,977 s of CPU, 5 minutes over its
+aim (see known issues), and the two-core run on 65ae905 passed every target
+with 8,615 s of CPU. The one on
+72d0c88 failed `make test` on `table_order` and `inst_disable` in both builds,
+because the reference model did not yet raise F when an instrument is
+enabled again, so `make coverage` ran every suite a second time. Both
+two-core runs had the journal order proof at its earlier time limit of 900
+s, which it nearly reached (836 s in the second run, 702 s on a core of its
+own beside other work, and 566 s in the eight-core run). The limit only stops
+a hung run, so it is now 1,800 s, with the same engine and depth.
+
+Most of Verilator's own time went into its DFG optimiser, which spent it
+breaking combinational cycles. Every Verilator run now passes `-fno-dfg`.
+On one core without the C++ cache, the top-level calendar build went from
+300 s to 242 s (Verilator's conversion from 71 s to 14 s) and from 2.1 GB
+to 1.4 GB, and the `rft_syst` unit build's conversion from 70 s to 9 s.
+`random_long` (seed 11) ran in 65 s either way, and the short `random` (seed
+1) in 1.5 s against 1.2 s. `make lint` went from 85 s to 10 s. `make formal`
+starts a one-core job ahead of a two-core job that does not fit yet, so that
+no core waits idle beside the long journal proof.
 
 Nearly all of the earlier time went into C++ compiles. Verilator inlines
 every test task of the top-level testbench into the coroutines of its initial
@@ -222,7 +242,7 @@ and are given as Verilator's own CPU time plus its C++ build time).
 | mutant copy at -O0, top-level build with one fault (m02) | 295 | 124 |
 | mutant copy at -O0, top-level build with one fault (m14) | 295 | 296 |
 
-A copy with one fault still spends 100 s to 115 s in Verilator itself, and
+With DFG on, a copy with one fault spent 100 s to 115 s in Verilator itself, and
 the cache serves the rest of its C++ only when the fault leaves the set of
 signals that Verilator keeps alone (the fault of m14 does not, so that copy
 compiles every object again). Top-level copies build with the testbench's
@@ -419,13 +439,14 @@ decision within the specification's bounds, and none hangs the block.
 - The gate-level test of the `rft_rx` layout netlist (`dv/netlist/run_rx.sh`)
   fails with 37 errors (see the layout section). It last passed on an
   earlier `rft_rx`.
-- `.ci/run` took 34 minutes 16 s on eight cores in its last clean-clone
-  run, against the aim of half an hour, and it has not been measured pinned
-  to two cores (target 100 minutes). Its 10,082 s of CPU suggest about 85
-  minutes or more on two cores, which is an estimate, not a measurement.
-  `make mutants` (1,050 s on six slots) and `make formal` (530 s) are the
-  longest steps, and most of a mutant's time is its own Verilator run of 100
-  s to 115 s, which the C++ cache cannot save.
+- `.ci/run` misses the half-hour aim on eight cores. It took 35 minutes 18 s on
+  commit 23f1115 (34 minutes 16 s in an earlier run, when the same journal
+  proof took 415 s against 566 s now). This was the second attempt, so the
+  miss is listed. On two cores it took 82.8 minutes, within its 100. The
+  longest steps are `make mutants` (894 s) and `make formal` (566 s), which
+  the single-threaded journal order proof sets while most cores are idle.
+  Running the mutant copies beside the formal runs instead of after them,
+  and judging more rows with their unit testbenches, would be the next steps.
 - After a journal-full kill the number of spread jobs depends on how far the
   line queues have drained when the kill lands, and the reference model,
   which classifies each message on arrival, can kill at a different point of
