@@ -122,6 +122,22 @@ package rft_pkg;
   localparam int unsigned RFT_MIRROR_LAT = 2;
   localparam int unsigned RFT_JOB_READ_DELAY = RFT_BOOK_WRITE_LAT;
 
+  // Array pipeline of one job, in cycles after its issue. The ratio build normalises the legs
+  // for two cycles before the first cell, and each cell takes two.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned rft_norm_delay(input rft_cfg_t cfg);
+    return cfg.ratio_build ? 2 : 0;
+  endfunction
+
+  function automatic int unsigned rft_issue_to_head(input rft_cfg_t cfg);
+    return RFT_JOB_READ_DELAY + RFT_MIRROR_LAT + rft_norm_delay(cfg) + 2;
+  endfunction
+
+  function automatic int unsigned rft_issue_to_tail(input rft_cfg_t cfg);
+    return RFT_JOB_READ_DELAY + RFT_MIRROR_LAT + rft_norm_delay(cfg) + 2 * cfg.levels + 1;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Feed message types on the wire
   typedef enum logic [2:0] {
     RFT_OP_NONE = 3'd0,

@@ -91,9 +91,7 @@ module rft_dec
   localparam int unsigned RETRACT_COUNT_W = $clog2(RETRACT_DEPTH + 1);
   localparam int unsigned LINES = 2;
   localparam int unsigned TAGS = 2 ** CFG.tag_width;
-  // Same sum as in rft_syst and rft_dec_thresholds, checked against the head below
-  localparam int unsigned ISSUE_TO_HEAD = RFT_JOB_READ_DELAY + RFT_MIRROR_LAT +
-      (CFG.ratio_build ? 4 : 2);
+  localparam int unsigned ISSUE_TO_HEAD = rft_issue_to_head(CFG);
 
   typedef struct packed {
     logic [RFT_SPREAD_W-1:0]  spread;

@@ -64,10 +64,7 @@ module rft_dec_result
   localparam int unsigned GROUP = 8;
   localparam int unsigned GROUPS = (SPREADS + GROUP - 1) / GROUP;
   localparam int unsigned PICK_W = rft_clog2(GROUPS * GROUP);
-  // Same sum as in rft_syst, checked against the tail below
-  localparam int unsigned ISSUE_TO_TAIL = RFT_JOB_READ_DELAY + RFT_MIRROR_LAT +
-      (CFG.ratio_build ? 2 : 0) + 2 * CFG.levels + 1;
-  localparam int unsigned TAIL_SPREAD_DELAY = ISSUE_TO_TAIL - 1;
+  localparam int unsigned TAIL_SPREAD_DELAY = rft_issue_to_tail(CFG) - 1;
 
   typedef logic [1:0][RFT_LEGS_MAX-1:0][RFT_PRICE_W-1:0] leg_prices_t;
 

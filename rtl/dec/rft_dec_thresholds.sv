@@ -26,10 +26,7 @@ module rft_dec_thresholds
 );
 
   localparam int unsigned SPREADS = CFG.spreads;
-  // Same sum as in rft_dec, whose assertion checks it against the head
-  localparam int unsigned ISSUE_TO_HEAD = RFT_JOB_READ_DELAY + RFT_MIRROR_LAT +
-      (CFG.ratio_build ? 4 : 2);
-  localparam int unsigned SPREAD_DELAY = ISSUE_TO_HEAD - 2;
+  localparam int unsigned SPREAD_DELAY = rft_issue_to_head(CFG) - 2;
   // Entries {spread, direction}
   localparam int unsigned ENTRIES = 2 * SPREADS;
   localparam int unsigned ENTRY_W = rft_clog2(ENTRIES);

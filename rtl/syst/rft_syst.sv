@@ -81,9 +81,10 @@ module rft_syst
   localparam int unsigned DEFINITION_WORDS = 3;
 
   // Cycles from the mirror responses to the first cell, the head and the tail
-  localparam int unsigned NORM_DELAY = CFG.ratio_build ? 2 : 0;
-  localparam int unsigned HEAD_DELAY = NORM_DELAY + 2;
-  localparam int unsigned TAIL_DELAY = NORM_DELAY + 2 * LEVELS + 1;
+  localparam int unsigned FETCH_DELAY = RFT_JOB_READ_DELAY + RFT_MIRROR_LAT;
+  localparam int unsigned NORM_DELAY = rft_norm_delay(CFG);
+  localparam int unsigned HEAD_DELAY = rft_issue_to_head(CFG) - FETCH_DELAY;
+  localparam int unsigned TAIL_DELAY = rft_issue_to_tail(CFG) - FETCH_DELAY;
 
   typedef logic [LEVELS-1:0][RFT_PRICE_W+RFT_QTY_W-1:0] side_t;
 
@@ -644,7 +645,7 @@ module rft_syst
 
   // Head exactly seven cycles after issue (nine in the ratio build), against a history that
   // a reset clears
-  localparam int unsigned ISSUE_TO_HEAD = RFT_JOB_READ_DELAY + RFT_MIRROR_LAT + HEAD_DELAY;
+  localparam int unsigned ISSUE_TO_HEAD = rft_issue_to_head(CFG);
   logic [ISSUE_TO_HEAD-1:0] issue_history_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
