@@ -221,7 +221,7 @@ module rft_top
   logic               [           SLOTS-1:0]                 mirror_read;
   logic               [           SLOTS-1:0][RFT_INST_W-1:0] mirror_instrument;
   mirror_rsp_t        [           SLOTS-1:0]                 mirror_rsp;
-  logic                                                      issue_valid;
+  logic                                                      issue_valid_q;
   logic               [    RFT_SPREAD_W-1:0]                 issue_spread;
   logic                                                      head_valid;
   rft_head_t                                                 head;
@@ -555,7 +555,7 @@ module rft_top
       .mirror_read(mirror_read),
       .mirror_instrument(mirror_instrument),
       .mirror_rsp(mirror_rsp),
-      .issue_valid(issue_valid),
+      .issue_valid_q(issue_valid_q),
       .issue_spread(issue_spread),
       .head_valid(head_valid),
       .head(head),
@@ -589,7 +589,7 @@ module rft_top
       .b_start(rx_b_start),
       .b_end_valid(line_b_end_valid),
       .b_end(line_b_end),
-      .issue_valid(issue_valid),
+      .issue_valid_q(issue_valid_q),
       .issue_spread(issue_spread),
       .head_valid(head_valid),
       .head(head),

@@ -61,7 +61,7 @@ module rft_syst_stale_formal
   logic                                                started = 1'b0;
   logic             [       SLOTS-1:0]                 mirror_read;
   logic             [       SLOTS-1:0][RFT_INST_W-1:0] mirror_instrument;
-  logic                                                issue_valid;
+  logic                                                issue_valid_q;
   logic             [RFT_SPREAD_W-1:0]                 issue_spread;
   logic                                                head_valid;
   rft_head_t                                           head;
@@ -104,7 +104,7 @@ module rft_syst_stale_formal
       .mirror_read(mirror_read),
       .mirror_instrument(mirror_instrument),
       .mirror_rsp(mirror_rsp),
-      .issue_valid(issue_valid),
+      .issue_valid_q(issue_valid_q),
       .issue_spread(issue_spread),
       .head_valid(head_valid),
       .head(head),
@@ -121,7 +121,7 @@ module rft_syst_stale_formal
       .rst_n(rst_n),
       .spreads(u_syst.spreads),
       .stale(stale),
-      .issue_valid(issue_valid),
+      .issue_valid(u_syst.issue_valid),
       .issue_spread(issue_spread),
       .tail_valid(tail_valid),
       .tail_definition(tail.definition),

@@ -52,9 +52,10 @@ module rft_dec
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Array
-    // The issue pulse is only compared with the head in an assertion
+    // The issue pulse comes a cycle after the issue and is only compared with the head in an
+    // assertion
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                         issue_valid,
+    input logic                         issue_valid_q,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      [RFT_SPREAD_W-1:0] issue_spread,
     input logic                         head_valid,
@@ -617,21 +618,22 @@ module rft_dec
         m_axis_tvalid && (out_beat == RFT_BEAT_RETRACT) && (m_axis_tdata[61] == RFT_LINE_B)
     ) || (m_axis_tvalid && (out_beat == RFT_BEAT_RETRACT) && (m_axis_tdata[61] == RFT_LINE_B));
   endproperty
-  // Fetched thresholds belong to the head's job
-  logic [ISSUE_TO_HEAD-1:0]                   issue_history;
+  // Fetched thresholds belong to the head's job. The pulse arrives registered, so its history
+  // is a stage shorter than the spread's.
+  logic [ISSUE_TO_HEAD-2:0]                   issue_history;
   logic [ISSUE_TO_HEAD-1:0][RFT_SPREAD_W-1:0] issue_spread_history;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_history <= '0;
       issue_spread_history <= '0;
     end else begin
-      issue_history <= {issue_history[ISSUE_TO_HEAD-2:0], issue_valid};
+      issue_history <= {issue_history[ISSUE_TO_HEAD-3:0], issue_valid_q};
       issue_spread_history <= {issue_spread_history[ISSUE_TO_HEAD-2:0], issue_spread};
     end
   end
   property threshold_aligned;
     @(posedge clk) disable iff (!rst_n)
-        head_valid |-> issue_history[ISSUE_TO_HEAD-1] &&
+        head_valid |-> issue_history[ISSUE_TO_HEAD-2] &&
         (issue_spread_history[ISSUE_TO_HEAD-1] == head.spread);
   endproperty
   property beat_known;

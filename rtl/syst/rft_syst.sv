@@ -62,8 +62,8 @@ module rft_syst
     output logic        [SLOTS-1:0][RFT_INST_W-1:0] mirror_instrument,
     input  mirror_rsp_t [SLOTS-1:0]                 mirror_rsp,
 
-    // Issued job, for the threshold fetch in rft_dec
-    output logic                    issue_valid,
+    // Issued job for rft_dec. The spread is in the issue cycle and the pulse a cycle later.
+    output logic                    issue_valid_q,
     output logic [RFT_SPREAD_W-1:0] issue_spread,
 
     // Array head and tail
@@ -108,6 +108,7 @@ module rft_syst
   rft_inst_entry_t   [CFG.instruments-1:0]                                     instruments;
   logic              [CFG.instruments-1:0][RFT_CHANNEL_W-1:0]                  inst_channel;
   logic              [    CFG.spreads-1:0]                                     redefined;
+  logic                                                                        issue_valid;
   logic              [    CFG.spreads-1:0]                                     issue_onehot;
 
   logic                                                                        job_valid;
@@ -225,6 +226,12 @@ module rft_syst
       .issue_spread(issue_spread),
       .counts(counts)
   );
+
+  // rft_dec reads the pulse only in an assertion
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) issue_valid_q <= 1'b0;
+    else issue_valid_q <= issue_valid;
+  end
 
   rft_syst_fetch #(
       .CFG(CFG),

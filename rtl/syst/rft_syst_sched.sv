@@ -99,6 +99,7 @@ module rft_syst_sched
   logic            [RFT_SPREAD_W-1:0]               last_q;
 
   spread_set_t                                      eligible;
+  spread_set_t                                      pick;
   spread_set_t                                      above_last;
   spread_set_t                                      ready_kept;
 
@@ -147,15 +148,20 @@ module rft_syst_sched
     for (int unsigned s = 0; s < SPREADS; s++) begin
       hold_back[s] = rollback_q && (((open_q & channels_q[s]) != '0) || requeue_q[s]);
     end
-    eligible = ready_q & enabled & ~hold_back & {SPREADS{!rollback_active}};
+    eligible = ready_q & enabled & ~hold_back;
     for (int unsigned s = 0; s < SPREADS; s++) above_last[s] = (s > 32'(last_q));
-    if ((eligible & above_last) != '0) issue_onehot = lowest_one(eligible & above_last);
-    else issue_onehot = lowest_one(eligible);
-    issue_valid  = (eligible != '0);
+    if ((eligible & above_last) != '0) pick = lowest_one(eligible & above_last);
+    else pick = lowest_one(eligible);
     issue_spread = '0;
     for (int unsigned s = 0; s < SPREADS; s++) begin
-      if (issue_onehot[s]) issue_spread = issue_spread | RFT_SPREAD_W'(s);
+      if (pick[s]) issue_spread = issue_spread | RFT_SPREAD_W'(s);
     end
+
+    // Only the job start waits for the rollback, not the pick, so that issue_spread depends on
+    // flops alone and no input of rft_syst reaches an output. During a rollback issue_spread
+    // can name a spread that does not issue.
+    issue_onehot = pick & {SPREADS{!rollback_active}};
+    issue_valid  = (eligible != '0) && !rollback_active;
   end
 
   // Masks and ready bits

@@ -52,6 +52,7 @@ module tb_syst;
   logic             [              SLOTS-1:0][RFT_INST_W-1:0] mirror_instrument;
   rft_mirror_rsp_t  [              SLOTS-1:0]                 mirror_rsp;
   logic                                                       issue_valid;
+  logic                                                       issue_valid_q;
   logic             [       RFT_SPREAD_W-1:0]                 issue_spread;
   logic                                                       head_valid;
   rft_head_t                                                  head;
@@ -84,7 +85,7 @@ module tb_syst;
       .mirror_read(mirror_read),
       .mirror_instrument(mirror_instrument),
       .mirror_rsp(mirror_rsp),
-      .issue_valid(issue_valid),
+      .issue_valid_q(issue_valid_q),
       .issue_spread(issue_spread),
       .head_valid(head_valid),
       .head(head),
@@ -92,6 +93,9 @@ module tb_syst;
       .tail(tail),
       .counts(counts)
   );
+
+  // The job start is inside the unit, and only its registered copy leaves it
+  assign issue_valid = dut.issue_valid;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -227,6 +231,9 @@ module tb_syst;
   logic            [                   31:0]                    read_data;
   int unsigned                                                  responses;
 
+  logic                                                         issue_before;
+  always @(posedge clk) issue_before <= rst_n && issue_valid;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       loaded <= '0;
@@ -235,6 +242,9 @@ module tb_syst;
       access_open = 0;
     end else begin
       if (issue_valid) issue_definitions.push_back(in_force(loaded[issue_spread]));
+      if (issue_valid_q != issue_before) begin
+        fail($sformatf("cycle %0d: issue_valid_q does not follow the issue", cycle));
+      end
       if (table_rsp_valid) begin
         if (!access_open) begin
           fail($sformatf("cycle %0d: table response without a spread access", cycle));
