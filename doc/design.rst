@@ -135,6 +135,27 @@ compare reaches the pointer's next value and never the RAM write enable. The
 duplicate count of that cycle is summed a cycle later with the classifier's
 drop.
 
+No output of ``rft_syst`` depends on one of its inputs in the same cycle,
+because the port budget of ``syn/rft.sdc`` leaves no time for a path that
+crosses a unit without a flop. The scheduler picks the next spread from its
+own flops (the ready bits, the last issued spread, the open events and the
+requeue set), and ``rollback_active`` only stops the job from starting and
+the ready bits and tags from taking the issue. ``issue_spread`` is therefore
+the pick, in the issue cycle, and during a rollback it can name a spread that
+does not issue. ``rft_dec`` takes it straight into the first flop of its
+threshold fetch and of its tail row select, which are read only by the head
+and the tail of a real job, so a pick without a job goes unused. The issue
+pulse leaves the unit a cycle late, as ``issue_valid_q``, and ``rft_dec``
+reads it only in the assertion ``threshold_aligned``, with a history one
+stage shorter than that of the spread.
+
+The distances from a job's issue to its head and to its tail are the
+``rft_pkg`` functions ``rft_issue_to_head`` and ``rft_issue_to_tail`` of the
+configuration (7 and 26 cycles in the calendar build, 9 and 28 in the ratio
+build). ``rft_syst`` builds its head and tail delays from them, and
+``rft_dec``, ``rft_dec_thresholds`` and ``rft_dec_result`` size their
+delay lines with them, so the units cannot disagree.
+
 Jobs start again in the cycle after ``rollback_active`` falls. A job takes
 the validity of its instruments from the stale map as it stood at the start
 of its issue cycle and again when its mirror rows arrive, so a stale mark set
@@ -524,6 +545,10 @@ both are high.
 
    * - signal
      - meaning
+   * - ``issue_spread``
+     - the spread picked in the issue cycle, meaningful only when a job issues
+   * - ``issue_valid_q``
+     - a job issued in the cycle before (for assertions only)
    * - ``head_valid``, ``head``
      - level 0 of the implied-in bid and ask of one job, with the job's tags
        and validity
@@ -540,13 +565,12 @@ Decision unit
 thresholds in the cycle the head arrives (cycle 12) and registers the
 candidates, unless ``ctrl.decisions_enable`` is low. The thresholds are
 already in a register by then. ``rft_syst`` hands the issued spread
-(``issue_valid``, ``issue_spread``) to ``rft_dec``, which delays it to two
+(``issue_spread``) to ``rft_dec``, which delays it to two
 cycles before the head, decodes it to a one-hot select and loads both
 thresholds of that spread in the cycle before the head. We do this because a
 64-way select indexed by ``head.spread`` in front of the compares was the
 slowest path of the unit. The assertion ``threshold_aligned`` checks that the
-head is exactly ``RFT_JOB_READ_DELAY + RFT_MIRROR_LAT`` + 2 cycles (4 in the
-ratio build) after its issue. In the next cycle the candidates are numbered,
+head comes exactly ``rft_issue_to_head(CFG)`` cycles after its issue. In the next cycle the candidates are numbered,
 buy first, and checked against the bad tags. When the decision queue is empty
 and nothing of higher priority waits, the first live candidate goes straight
 into the output register, so the beat is on ``m_axis_dec`` in cycle 14. Every
