@@ -266,7 +266,7 @@ on the path.
 | rft_arb | 30,800 | -1,890.7 | `cls_ready` to the write enable of the line A queue RAM | -1,890.7 | 337 | 70 |
 | rft_book | 210,079 | -49,271.0 | `cls_valid` to the read enable of the ask RAM of book copy 0 | -7,517.0 | 1,461 | 814 |
 | rft_recov | 84,784 | -11,147.4 | `pool_push[111]` to the write enable of a pool link RAM | -11,147.4 | 635 | 755 |
-| rft_syst | 338,416 | -3,203.6 | `rollback_active` to `issue_valid` | -3,203.6 | 1,554 | 559 |
+| rft_syst | 337,784 | -2,017.3 | `table_req[39]` to a flop | -2,017.3 | 1,552 | 632 |
 | rft_dec | 97,715 | -58,960.3 | `tail[5683]` to a flop | -58,960.3 | 738 | 304 |
 | rft_csr | 10,046 | -825.5 | `s_axil_awaddr[15]` to a flop | +358.2 | 241 | 21 |
 
@@ -288,11 +288,24 @@ into flops. Its synthesis finds no path from an input port to an output port
 and its worst path to an output port, from a flop to `s_axil_wready`, has
 +936.3 ps.
 
-The worst `rft_syst` path runs through the scheduler from `rollback_active`
-to `issue_valid` with no flop between, 18 cells and 2.9 ns of logic. A path
-that crosses a unit with no flop has less than no time under the port budget,
-because the external delays at its two ends add up to 2,816 ps, more than
-the period (see known issues).
+A path that crosses a unit with no flop has less than no time under the port
+budget, because the external delays at its two ends add up to 2,816 ps, more
+than the period. On 23352b6 the worst `rft_syst` path was such a path, from
+`rollback_active` through the scheduler to `issue_valid`, 18 cells and 2.9 ns
+of logic (-3,203.6 ps, 338,416 cells). The scheduler now picks without
+`rollback_active` and sends the issue pulse to `rft_dec` from a flop, and the
+`rft_syst` row above was measured on commit 706dd33. OpenSTA's
+`report_checks -from [all_inputs] -to [all_outputs]` on the netlist of
+`make synth` finds no path from an input port to an output port, where the
+earlier netlist had paths to `issue_valid` and to every bit of
+`issue_spread`. The worst `rft_syst` path now starts at `table_req[39]`,
+whose first NAND2 takes 1.6 ns on an unbuffered fan-out. The worst path to an
+output port runs from a flop through the round-robin pick to
+`issue_spread[0]` (-755.5 ps), because the pick takes 1.9 ns of the 1,152 ps
+that the budget leaves inside the unit. `rft_dec` gives the same row on
+706dd33 as on 23352b6. The same OpenSTA check on its netlist finds paths from
+`m_axis_tready` to the decision counter increments `counts[3:0]`, the worst
+through 14 cells with -872.9 ps.
 
 Placed timing, measured by `make pnr-place` (OpenROAD-flow-scripts on ASAP7,
 each unit of the calendar build on its own at full size, RAMs over 4,096 bits
@@ -410,13 +423,14 @@ decision within the specification's bounds, and none hangs the block.
   in clock tree synthesis (the layout table and its notes above). Under the
   port budget of `syn/rft.sdc` a combinational path from an input port to an
   output port cannot be met. `rft_arb` has such paths (`journal_wait`,
-  `redo_ready`), and so has `rft_syst` from `rollback_active` to
-  `issue_valid` and `issue_spread`. `rft_dec` uses `issue_valid` only in
-  assertions and takes `issue_spread` straight into a flop, so the pick
-  could be made without `rollback_active` and the rest registered, but this
-  has not been done. The `rft_csr` layout, which routes cleanly but fails
-  setup by 496.9 ps and hold by 73.6 ps, was run on the RTL before its
-  AXI4-Lite outputs were registered, and the registered `rft_csr` has not
+  `redo_ready`). `rft_syst` has none since its pick ignores
+  `rollback_active`, but its path from a flop through the pick to
+  `issue_spread` misses the output budget by 755.5 ps before placement.
+  Registering `issue_spread` as well, with the delay lines of `rft_dec` a
+  stage shorter, would take the pick off the port. `rft_dec` has paths from
+  `m_axis_tready` to its counter outputs `counts[3:0]`. The `rft_csr`
+  layout, which routes cleanly but fails setup by 496.9 ps and hold by
+  73.6 ps, was run on the RTL before its AXI4-Lite outputs were registered, and the registered `rft_csr` has not
   been laid out. Inputs of `rft_arb` that go straight to a flop need about
   300 ps of hold delay against the clock tree, which hold repair could not
   place. `rft_dec` has no configuration under 40,000 cells, and `rft_recov`,
