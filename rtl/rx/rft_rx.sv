@@ -65,6 +65,8 @@ module rft_rx
   logic                                                  beat_last;
   logic                                                  beat_user;
   logic            [        HISTORY-1:0][RFT_AXIS_W-1:0] history;
+  logic            [     RFT_AXIS_W-1:0]                 previous_beat;
+  logic            [        HISTORY-2:0][RFT_AXIS_W-1:0] older_beats;
 
   // Frame state
   rx_state_e                                             state_q;
@@ -151,8 +153,21 @@ module rft_rx
 
   always_ff @(posedge clk) begin
     if (s_axis_tvalid && s_axis_tready) beat_data <= s_axis_tdata;
-    if (beat_valid) history <= {beat_data, history[HISTORY-1:1]};
+    if (beat_valid) older_beats <= history[HISTORY-1:1];
   end
+
+  // The header parse reads the previous beat while the first beat after reset is in the input
+  // register. It is reset so that the netlist's IPv4 sum, which does not mask the unused
+  // fields of that beat, starts known.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      previous_beat <= '0;
+    end else if (beat_valid) begin
+      previous_beat <= beat_data;
+    end
+  end
+
+  assign history = {previous_beat, older_beats};
 
   // Position in the frame, zero between frames
   assign in_frame = (state_q == RX_HEADER) || (state_q == RX_BODY);

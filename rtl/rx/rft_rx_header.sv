@@ -107,10 +107,14 @@ module rft_rx_header
     if (!rst_n) begin
       vlan <= 1'b0;
       fields_ok_q <= 1'b0;
+      // The type beat clears the sum, but the netlist folds that clear into the adder's XOR
+      // and majority cells, which pass on an unknown sum in a gate-level run from X
+      ip_sum_q <= '0;
       ip_ok_q <= 1'b0;
       group_hit_q <= '0;
       checksum_zero <= 1'b0;
     end else if (beat_valid) begin
+      ip_sum_q <= ip_sum;
       if (beat_index == TAG_BEAT) begin
         vlan <= ({beat_data[39:32], beat_data[47:40]} == ETHERTYPE_VLAN);
       end
@@ -135,7 +139,6 @@ module rft_rx_header
 
   always_ff @(posedge clk) begin
     if (beat_valid) begin
-      ip_sum_q <= ip_sum;
       if (beat_index == LENGTH_BEAT) begin
         udp_length_q <= total_length - 16'(IP_HEADER);
         end_beat <= FIRST_PAYLOAD_BEAT + INDEX_W'((total_length - 16'(IP_UDP_HEADERS)) >> 3);
