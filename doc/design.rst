@@ -1154,3 +1154,12 @@ with every register unknown. After reset every control output must be known,
 and twelve frames from ``dv/netlist/rx_frames.py`` must come out as the 34
 messages that the script wrote, in order, with a good frame end for each
 frame.
+
+The netlist of the IPv4 header sum in ``rft_rx_header`` merges the clear at
+the type beat and the selection of the summed fields into XOR and majority
+cells, and these pass an unknown input on even where the RTL selects zero. An
+unknown sum, or an unknown previous beat while the first beat after reset is
+parsed, therefore makes the header verdict unknown, and the frame tags stay
+unknown from then on. We reset both registers for this reason. The input data
+register, the older beats of the history and the UDP length are loaded before
+they are read and are not reset.

@@ -386,21 +386,35 @@ and 4.9 GB to compile, 172 s to run). The `startup` test against this netlist
 so it fits the machine, but after 31 minutes it was still inside Verilator,
 with no C++ written, and it was stopped. The testbench does not compile in
 Icarus 13, which stops at the first structure literal with member names in
-`rft_pkg`. The `rft_rx` netlist of the layout run above, started from
-unknown values in Icarus, fails `dv/netlist/run_rx.sh` with 37 errors.
-Control outputs are unknown in four cycles near 1.36 us, every one of the 31
-messages seen is flagged, with unknown bits in its low byte (the frame tag),
-and 11 frames end good where 12 were expected. The netlist of an earlier
-`rft_rx`, before its control struct and own instrument table, passed all 12
-frames. Whether the netlist or the updated testbench is at fault has not
-been found.
+`rft_pkg`.
+
+`dv/netlist/run_rx.sh` runs the `rft_rx` netlist of the flow's synthesis
+step (`1_2_yosys.v`) in Icarus from unknown values. On commit 3bd5a79 it
+failed with 37 errors. Control outputs were unknown in four cycles near
+1.36 us, because the header verdict of the first frame was unknown. That
+frame and its three messages were lost, so each of the 31 messages seen was
+compared with the one three places earlier in the expected list, and 11
+frames ended good where 12 were expected. Every frame tag stayed unknown
+after the first frame. The same testbench passes against the RTL in
+Verilator (34 messages, 12 frames), and the same netlist passes when the 20
+unreset flops of the IPv4 header sum start from random values instead of X
+(eight seeds), so neither the testbench nor the function of the netlist was
+at fault. The netlist folds the sum's clear at the type beat and its field
+selects into XOR and majority cells, which pass an unknown input on where
+the RTL selects zero. Resetting the sum alone was not enough, because the
+next synthesis let the unknown previous beat into the sum while the first
+beat was parsed, and then lost every frame (48 errors). Both registers are
+now reset. On commit edb8308 the netlist of the synthesis step (10,472
+cells) passes in 13 s of simulation, with every control output known after
+reset, all 34 messages and 12 good frames. The routed `rft_rx` of the layout
+table predates this change.
 
 ## Known issues
 
 Each line is a missing feature, a missed target or a known weakness, with its
 reason. Release 1.0 is not made, because the list below still has a missed
-timing target, a layout that passes on one unit only, a netlist test that has
-not run its top-level test and one that fails. None of the items below corrupts a book or loses a
+timing target, a layout that passes on one unit only, and a netlist test that
+has not run its top-level test. None of the items below corrupts a book or loses a
 decision within the specification's bounds, and none hangs the block.
 
 - Timing closure is not shown. This was the second attempt, so the miss is
@@ -436,9 +450,12 @@ decision within the specification's bounds, and none hangs the block.
   448,322-cell netlist was stopped after 31 minutes at 4.8 GB, still inside
   Verilator with no C++ written. Icarus 13 cannot compile the testbench,
   because it does not parse the structure literals of `rft_pkg`.
-- The gate-level test of the `rft_rx` layout netlist (`dv/netlist/run_rx.sh`)
-  fails with 37 errors (see the layout section). It last passed on an
-  earlier `rft_rx`.
+- The gate-level test of `rft_rx` (`dv/netlist/run_rx.sh`) passes on the
+  synthesis netlist of commit edb8308, but the changed `rft_rx` has not been
+  laid out, and the top-level tests have not been run on it. Its pass from X
+  depends on how the netlist is built, because the input data register, the
+  older beats and the UDP length are still not reset and a different
+  synthesis could let their unknown values through in the same way.
 - `.ci/run` misses the half-hour aim on eight cores. It took 35 minutes 18 s on
   commit 23f1115 (34 minutes 16 s in an earlier run, when the same journal
   proof took 415 s against 566 s now). This was the second attempt, so the
