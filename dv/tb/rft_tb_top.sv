@@ -325,7 +325,15 @@ module rft_tb_top;
       track_message(cycle_msgs[i].rec, cycle_msgs[i].msg);
       on_message(cycle_msgs[i].line, cycle_msgs[i].rec, cycle_msgs[i].msg);
     end
-    foreach (cycle_ends[i]) end_frame(cycle_ends[i].line, cycle_ends[i], cycle_ends[i].good);
+    // Bad ends of lines A and B go first. The model classifies the pending messages at a good
+    // end, and a message that completes in the cycle of the other line's bad tlast must be
+    // classified after the rollback, even when its own frame ends good in that cycle.
+    foreach (cycle_ends[i])
+    if (!cycle_ends[i].good && cycle_ends[i].line != LINE_SNAP)
+      end_frame(cycle_ends[i].line, cycle_ends[i], 0);
+    foreach (cycle_ends[i])
+    if (cycle_ends[i].good || cycle_ends[i].line == LINE_SNAP)
+      end_frame(cycle_ends[i].line, cycle_ends[i], cycle_ends[i].good);
     cycle_msgs.delete();
     cycle_ends.delete();
   endfunction
