@@ -212,6 +212,8 @@ module rft_tb_top;
   int retract_beats = 0;
   int notify_beats = 0;
   int dec_backpressure = 0;
+  bit tready_pattern[$];
+  int tready_phase = 0;
   bit have_number = 0;
   bit [31:0] last_number;
   int notify_version[RFT_SPREADS_MAX];
@@ -791,7 +793,12 @@ module rft_tb_top;
     ladder_req.spread <= RFT_SPREAD_W'(ladder_cur.spread);
     ladder_req.kind <= rft_kind_e'(ladder_cur.kind);
     ladder_rsp_ready <= (urand(0, 99) >= ladder_backpressure);
-    dec_tready <= (urand(0, 99) >= dec_backpressure);
+    if (tready_pattern.size() > 0) begin
+      dec_tready <= tready_pattern[tready_phase%tready_pattern.size()];
+      tready_phase++;
+    end else begin
+      dec_tready <= (urand(0, 99) >= dec_backpressure);
+    end
   end
 
   // ------------------------------------------------------------------
@@ -1756,6 +1763,7 @@ module rft_tb_top;
 `endif
   `include "rft_tb_cover_tests.svh"
   `include "rft_tb_table_tests.svh"
+  `include "rft_tb_timing_tests.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "startup";
@@ -1787,6 +1795,7 @@ module rft_tb_top;
       if (!handled) run_race_test(test_name, handled);
       if (!handled) run_table_test(test_name, handled);
       if (!handled) run_order_test(test_name, handled);
+      if (!handled) run_timing_test(test_name, handled);
       if (!handled) run_test(test_name);
     end
     $write("WORST %s seed=%0d build=%s first_decision=%0d decision=%0d (%0d measured) ", test_name,
