@@ -380,6 +380,65 @@ task automatic test_bad_end_pair();
   check_all();
 endtask
 
+// Decisions of the target spread from a model decision number and a block cycle on, side by
+// side. The block's last decision must be the model's last, and with compare_first set its first
+// must be the model's first too. No decision on a side must meet no decision.
+function automatic void check_target(int spread, bit [31:0] model_first, longint block_first,
+                                     bit compare_first, string what);
+  model_sync();
+  model.flush();
+  for (int direction = 0; direction < 2; direction++) begin
+    bit [63:0] model_beats[$];
+    bit [63:0] block_beats[$];
+    foreach (model.decisions[i])
+    if (int'(model.decisions[i].spread) == spread && model.decisions[i].direction == direction &&
+        serial_at_or_after(
+            model.decisions[i].number, model_first
+        ) && !model_cancelled(
+            model.decisions[i]
+        ))
+      model_beats.push_back(model.decision_beat(model.decisions[i]));
+    foreach (decisions[d])
+    if (decisions[d].spread == spread && decisions[d].direction == direction &&
+        decisions[d].cycle > block_first && !decisions[d].cancelled)
+      block_beats.push_back(decision_key(decisions[d]));
+    if (model_beats.size() == 0 || block_beats.size() == 0) begin
+      if (model_beats.size() != block_beats.size())
+        fail($sformatf(
+             "%s: spread %0d direction %0d made %0d decisions, model %0d",
+             what,
+             spread,
+             direction,
+             block_beats.size(),
+             model_beats.size()
+             ));
+      continue;
+    end
+    if (block_beats[$] != model_beats[$])
+      fail($sformatf(
+           "%s: last decision %s, model %s",
+           what,
+           beat_text(
+               block_beats[$]
+           ),
+           beat_text(
+               model_beats[$]
+           )
+           ));
+    if (compare_first && block_beats[0] != model_beats[0])
+      fail($sformatf(
+           "%s: first decision %s, model %s",
+           what,
+           beat_text(
+               block_beats[0]
+           ),
+           beat_text(
+               model_beats[0]
+           )
+           ));
+  end
+endfunction
+
 // Table writes against a rollback of about 2n cycles. Line L's frame of channel 1 is held open
 // while line G classifies n fillers of channel 0 behind it, the last frame of them ending an
 // event of instrument 0 just before L's bad end. A write to the threshold or definition of the
@@ -408,6 +467,8 @@ task automatic table_round(int round);
   bit [15:0] addr;
   bit [31:0] data;
   bit [31:0] status;
+  bit [31:0] model_first;
+  longint block_first;
   string what;
 
   target = 4 + round % 2;
@@ -461,7 +522,10 @@ task automatic table_round(int round);
           32'(spread_listed[target]) << 24;
     end
   endcase
+  model_sync();
+  model_first = model.decision_number;
   reg_write(addr, data);
+  block_first = now;
   reg_read(RFT_REG_STATUS, status);
   if (status[0]) writes_in_rollback++;
 
@@ -480,6 +544,7 @@ task automatic table_round(int round);
   wait_lines();
   wait_quiet();
   check_retract_bound(bad_rec, what);
+  check_target(target, model_first, block_first, 0, what);
   check_ladders();
 endtask
 
@@ -489,11 +554,16 @@ endtask
 task automatic held_threshold_round(int round);
   int target;
   int instrument;
+  bit [31:0] model_first;
+  longint block_first;
   rft_tb_frame event_frame;
   rft_tb_frame source;
 
   target = 4 + round % 2;
   instrument = (target == 4) ? 9 : 12 + urand(0, 1);
+  model_sync();
+  model_first = model.decision_number;
+  block_first = now;
   dec_backpressure = 100;
   event_frame = plain_frame(stim.inst_channel[instrument]);
   event_frame.add(leg_change(instrument, 1));
@@ -513,6 +583,7 @@ task automatic held_threshold_round(int round);
   stim.queue_pair(event_frame, urand(0, 4));
   wait_lines();
   wait_quiet();
+  check_target(target, model_first, block_first, 1, $sformatf("held round %0d", round));
   for (int d = 0; d < 2; d++) begin
     reg_write(threshold_addr(target, d, 16'h10), 32'd50);
     reg_write(threshold_addr(target, d, 16'hc), 32'd1);
