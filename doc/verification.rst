@@ -581,6 +581,95 @@ takes its levels from the configuration, which gives exactly the old stimulus
 on the shipped builds. The register table tests were not run on the reduced
 build.
 
+Rollback timing
+---------------
+
+The spread scheduler, the classifier and the book meet at a rollback. No job
+may issue while a rollback runs, a job takes its tags and thresholds when it
+issues, the journal must not take a new entry while the walk runs, and the
+redo must start only once the walk back is done. These tests place bad ends at
+chosen cycles against event ends, the other line's messages, table writes and
+``m_axis_dec_tready``, and every expectation comes from the model through the
+usual end-of-test checks. Each round also compares every ladder with the
+model, and with ``tready`` held high each bad end must give its retract within
+4 cycles of its ``tlast`` beat. Timed probe events after a quiet period
+enforce the decision and ladder bounds with the array idle.
+
+.. list-table:: Rollback timing tests
+   :header-rows: 1
+
+   * - test
+     - stimulus and check
+   * - ``bad_end_offset``
+     - a bad end on either line at E - 6 to E + 28, where E is an event end
+       on the other line, with leg changes of a third channel every four
+       cycles from E + 10. The bad frame either applies a spoiled change of
+       its own channel four beats before its end or applies the event's first
+       message at E - 12, so that the event is classified again in the redo
+   * - ``bad_end_pair``
+     - bad ends on both lines 1 to 10 cycles apart, either line first, each
+       after a spoiled leg change that ends an event and queues jobs
+   * - ``threshold_rollback``
+     - a threshold or spread write whose response lands inside a rollback
+       over 6 to 30 journal entries or just after it, then an event of that
+       spread, and threshold writes while ``tready`` holds the decisions of an
+       earlier job. The spread's last decision on each side must be the model's
+   * - ``rollback_tready``
+     - bad ends with spoiled event ends and redone copies, and in every third
+       round a second bad end on the other line, while ``tready`` follows one
+       of five patterns
+
+A job that a rollback holds back is where the block and the model differ most
+in timing. A job uses the thresholds and the definition in force when it
+starts, but the model runs every job at the end of its event, and it runs the
+jobs that a rollback holds back in the cycle of the bad end. So a write whose
+response comes between an event end and the start of that event's job would
+give the model the old value and the block the new one. ``threshold_rollback``
+therefore writes only to a spread that has no job in flight and shares no
+instrument with the bad frame, so that no rollback queues it again. What it
+checks is the rule that the specification fixes, that every job of an event
+that ends after the response uses the new value, also when that job has to
+wait for the rollback. A status read after each write and at each event end
+shows whether the rollback was still running.
+
+Each test prints figure lines. ``TIMING`` gives the worst first decision of
+the events checked against the bound and the worst retract. ``OFFSET`` gives,
+for every offset of ``bad_end_offset``, the cycles from E to the first
+decision and to the first status read that showed the rollback, and ``TABLE``
+counts the writes answered and the events ended while ``STATUS`` showed a
+rollback.
+
+The first run of ``rollback_tready 1`` on the ratio build failed on a sell
+decision of spread 5 (price -12, quantity 27) that the model never made. Line
+B's frame of channel 3 had applied sequences 4075 and 4076 and ended bad in
+the cycle in which line A's copy delivered 4077 and ended good. By the
+specification 4077 is classified after the rollback, so the block redid 4075
+and 4076, ran spread 5 on those books, and then applied 4077 and ran it again
+(quantity 37). The testbench had handed line A's good end to the model first,
+and the model classifies its pending messages at a good end, so it applied
+4077 before the rollback. The testbench now hands the bad ends of lines A and
+B to the model before the good ends of the same cycle.
+
+With that order all four tests pass with seed 1 on both builds, and
+``bad_end_pair`` and ``rollback_tready`` on the reduced build (``make -C
+dv/tb run`` with each build's file list and a list of these tests, RTL of
+3bd5a79). Every bad end with ``tready`` high gave its retract within 3 cycles
+of its ``tlast`` beat (308 bad ends in each build), and every event checked
+against the bound gave its first decision within 14 cycles (16 in the ratio
+build).
+
+The ``OFFSET`` lines show where the bad end starts to hold the event's jobs
+back. In the plain form the first decision leaves after 14 cycles (16) once
+the bad end comes at E + 5 or later, or at E + 4 when line B ends bad. At E +
+4 the spoiled change and the event's last message complete in the same cycle,
+and line A's goes first. For earlier bad ends the jobs wait for the rollback
+or are squashed and made again, and the first decision leaves 25 to 35 cycles
+after E. In the redo form the event's decisions carry the bad frame's tag. With
+the bad end up to E + 11 (E + 13 in the ratio build) its verdict comes before
+the first decision would reach the port, so they are squashed and the first
+decision follows the rollback, 27 to 51 cycles after E. From E + 12 (E + 14)
+the first decision leaves at 14 cycles (16) and is retracted.
+
 Formal proofs
 -------------
 
