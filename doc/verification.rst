@@ -607,7 +607,7 @@ enforce the decision and ladder bounds with the array idle.
        its own channel four beats before its end or applies the event's first
        message at E - 12, so that the event is classified again in the redo
    * - ``bad_end_pair``
-     - bad ends on both lines 1 to 10 cycles apart, either line first, each
+     - bad ends on both lines 0 to 10 cycles apart, either line first, each
        after a spoiled leg change that ends an event and queues jobs
    * - ``threshold_rollback``
      - a threshold or spread write whose response lands inside a rollback

@@ -371,7 +371,7 @@ task automatic test_bad_end_pair();
   reg_write(RFT_REG_DURATION_LIMIT, 1000);
   start_books();
   for (int repeat_index = 0; repeat_index < 3; repeat_index++)
-    for (int gap = 1; gap <= 10; gap++)
+    for (int gap = 0; gap <= 10; gap++)
       for (int first_line = 0; first_line < 2; first_line++) begin
         pair_round(gap, first_line);
         if (gap % 5 == 0 && first_line == 1) timed_probe();
