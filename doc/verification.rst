@@ -653,9 +653,12 @@ B to the model before the good ends of the same cycle.
 With that order all four tests pass with seed 1 on both builds, and
 ``bad_end_pair`` and ``rollback_tready`` on the reduced build (``make -C
 dv/tb run`` with each build's file list and a list of these tests, RTL of
-3bd5a79). Every bad end with ``tready`` high gave its retract within 3 cycles
-of its ``tlast`` beat (308 bad ends in each build), and every event checked
-against the bound gave its first decision within 14 cycles (16 in the ratio
+3bd5a79). So do the whole calendar and ratio lists with the new order, 82
+tests each. With ``tready`` high every bad end gave its retract within the
+bound (320 bad ends in each build). The worst was 4 cycles in
+``bad_end_pair``, once its rounds also ended both lines bad in the same cycle,
+and 3 cycles before that and in the other tests. Every event checked against
+the decision bound gave its first decision within 14 cycles (16 in the ratio
 build).
 
 The ``OFFSET`` lines show where the bad end starts to hold the event's jobs
