@@ -62,8 +62,8 @@ module rft_syst
     output logic        [SLOTS-1:0][RFT_INST_W-1:0] mirror_instrument,
     input  mirror_rsp_t [SLOTS-1:0]                 mirror_rsp,
 
-    // Issued job, for the threshold fetch in rft_dec
-    output logic                    issue_valid,
+    // Issued job for rft_dec. The spread is in the issue cycle and the pulse a cycle later.
+    output logic                    issue_valid_q,
     output logic [RFT_SPREAD_W-1:0] issue_spread,
 
     // Array head and tail
@@ -81,9 +81,10 @@ module rft_syst
   localparam int unsigned DEFINITION_WORDS = 3;
 
   // Cycles from the mirror responses to the first cell, the head and the tail
-  localparam int unsigned NORM_DELAY = CFG.ratio_build ? 2 : 0;
-  localparam int unsigned HEAD_DELAY = NORM_DELAY + 2;
-  localparam int unsigned TAIL_DELAY = NORM_DELAY + 2 * LEVELS + 1;
+  localparam int unsigned FETCH_DELAY = RFT_JOB_READ_DELAY + RFT_MIRROR_LAT;
+  localparam int unsigned NORM_DELAY = rft_norm_delay(CFG);
+  localparam int unsigned HEAD_DELAY = rft_issue_to_head(CFG) - FETCH_DELAY;
+  localparam int unsigned TAIL_DELAY = rft_issue_to_tail(CFG) - FETCH_DELAY;
 
   typedef logic [LEVELS-1:0][RFT_PRICE_W+RFT_QTY_W-1:0] side_t;
 
@@ -107,6 +108,7 @@ module rft_syst
   rft_inst_entry_t   [CFG.instruments-1:0]                                     instruments;
   logic              [CFG.instruments-1:0][RFT_CHANNEL_W-1:0]                  inst_channel;
   logic              [    CFG.spreads-1:0]                                     redefined;
+  logic                                                                        issue_valid;
   logic              [    CFG.spreads-1:0]                                     issue_onehot;
 
   logic                                                                        job_valid;
@@ -224,6 +226,12 @@ module rft_syst
       .issue_spread(issue_spread),
       .counts(counts)
   );
+
+  // rft_dec reads the pulse only in an assertion
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) issue_valid_q <= 1'b0;
+    else issue_valid_q <= issue_valid;
+  end
 
   rft_syst_fetch #(
       .CFG(CFG),
@@ -644,7 +652,7 @@ module rft_syst
 
   // Head exactly seven cycles after issue (nine in the ratio build), against a history that
   // a reset clears
-  localparam int unsigned ISSUE_TO_HEAD = RFT_JOB_READ_DELAY + RFT_MIRROR_LAT + HEAD_DELAY;
+  localparam int unsigned ISSUE_TO_HEAD = rft_issue_to_head(CFG);
   logic [ISSUE_TO_HEAD-1:0] issue_history_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
