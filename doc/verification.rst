@@ -659,7 +659,13 @@ bound (320 bad ends in each build). The worst was 4 cycles in
 ``bad_end_pair``, once its rounds also ended both lines bad in the same cycle,
 and 3 cycles before that and in the other tests. Every event checked against
 the decision bound gave its first decision within 14 cycles (16 in the ratio
-build).
+build). Seeds 2 and 3 of the four tests pass on both builds as well.
+
+After the merge of 5817ff6, in which ``rft_syst`` picks the next spread
+without the rollback state and registers its issue pulse to ``rft_dec``
+(7617959), the four tests pass again with seed 1 on both builds, with the same
+worst retract and first decision. No change to the arbiter's signals to the
+book had reached the integration branch by then.
 
 The ``OFFSET`` lines show where the bad end starts to hold the event's jobs
 back. In the plain form the first decision leaves after 14 cycles (16) once
