@@ -664,7 +664,8 @@ build). Seeds 2 and 3 of the four tests pass on both builds as well.
 After the merge of 5817ff6, in which ``rft_syst`` picks the next spread
 without the rollback state and registers its issue pulse to ``rft_dec``
 (7617959), the four tests pass again with seed 1 on both builds, with the same
-worst retract and first decision. No change to the arbiter's signals to the
+worst retract and first decision, and the two of the reduced list pass on the
+reduced build. No change to the arbiter's signals to the
 book had reached the integration branch by then.
 
 The ``OFFSET`` lines show where the bad end starts to hold the event's jobs
