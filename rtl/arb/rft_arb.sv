@@ -234,6 +234,7 @@ module rft_arb
     ) u_queue (
         .clk(clk),
         .rst_n(rst_n),
+        .write(line_valid[line]),
         .push(queue_push[line]),
         .discard(final_copy[line]),
         .push_data('{msg: line_msg[line], stamp: now}),

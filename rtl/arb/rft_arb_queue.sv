@@ -6,6 +6,7 @@ module rft_arb_queue #(
     input logic clk,
     input logic rst_n,
 
+    input  logic  write,
     input  logic  push,
     input  logic  discard,
     input  data_t push_data,
@@ -25,6 +26,7 @@ module rft_arb_queue #(
   logic [PTR_W-1:0] write_ptr;
   logic [PTR_W-1:0] read_ptr;
   logic [PTR_W-1:0] used;
+  logic             do_write;
   logic             do_push;
   logic [PTR_W-1:0] write_next;
   logic             do_read;
@@ -33,6 +35,7 @@ module rft_arb_queue #(
   assign used = write_ptr - read_ptr;
   assign full = used == PTR_W'(DEPTH);
   assign idle = used == '0 && !out_valid;
+  assign do_write = write && !full;
   assign do_push = push && !full;
   assign do_read = used != '0 && (!out_valid || out_ready);
 
@@ -45,9 +48,11 @@ module rft_arb_queue #(
     return value ^ carry;
   endfunction
 
-  // A discarded entry is still written but the write pointer stays. The discard
-  // picks the pointer's next value ahead of the late push, so it reaches neither
-  // the RAM write enable nor the push select.
+  // Every offered entry is written at the write pointer, and only a push moves
+  // the pointer, so the late push select stays off the RAM write enable. An
+  // entry that is not pushed lands in the free slot that the next write takes
+  // again. A discarded entry is written the same way, and the discard picks
+  // the pointer's next value ahead of the push.
   assign write_next = discard ? write_ptr : plus_one(write_ptr);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -69,7 +74,7 @@ module rft_arb_queue #(
       .WIDTH(WIDTH)
   ) u_ram (
       .clk(clk),
-      .write_enable(do_push),
+      .write_enable(do_write),
       .write_addr(write_ptr[ADDR_W-1:0]),
       .write_data(push_data),
       .read_enable(do_read),
@@ -93,7 +98,11 @@ module rft_arb_queue #(
   property no_push_when_full;
     @(posedge clk) disable iff (!rst_n) !(push && full);
   endproperty
+  property push_written;
+    @(posedge clk) disable iff (!rst_n) push |-> write;
+  endproperty
   assert property (used_in_range);
+  assert property (push_written);
   assert property (out_held);
   assert property (no_push_when_full);
 `endif
