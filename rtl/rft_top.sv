@@ -157,16 +157,20 @@ module rft_top
   logic                                                      line_b_end_valid;
   rft_frame_end_t                                            line_b_end;
   logic                                                      kill_valid;
+  logic                                                      kill_full;
   logic                                                      kill_line;
   logic               [       RFT_TAG_W-1:0]                 kill_tag;
   logic               [                 1:0]                 line_hold;
+  logic                                                      oldest_open;
+  logic                                                      oldest_line;
+  logic               [       RFT_TAG_W-1:0]                 oldest_tag;
+  logic                                                      reuse_held;
 
   // Classifier stream and sequencing
   logic                                                      cls_valid;
   logic                                                      cls_ready;
   rft_cls_t                                                  cls;
   logic                                                      journal_room;
-  logic                                                      journal_wait;
   logic                                                      ahead_valid;
   rft_cls_t                                                  ahead;
   logic                                                      drain_valid;
@@ -175,7 +179,6 @@ module rft_top
   logic               [RFT_CHANNELS_MAX-1:0]                 drain_next;
   logic                                                      drain_pending;
   logic                                                      redo_valid;
-  logic                                                      redo_ready;
   rft_cls_t                                                  redo;
   logic                                                      retire_valid;
   rft_seq_event_t                                            retire;
@@ -310,7 +313,7 @@ module rft_top
       .counts(rx_s_counts)
   );
 
-  // A frame that the book kills ends bad here, and its real end and later
+  // A frame that the arbiter kills ends bad here, and its real end and later
   // messages are dropped before any unit sees them
   rft_frame_kill u_kill_a (
       .clk(clk),
@@ -362,7 +365,6 @@ module rft_top
       .cls_ready(cls_ready),
       .cls(cls),
       .journal_room(journal_room),
-      .journal_wait(journal_wait),
       .line_hold(line_hold),
       .ahead_valid(ahead_valid),
       .ahead(ahead),
@@ -372,8 +374,15 @@ module rft_top
       .drain_next(drain_next),
       .drain_pending(drain_pending),
       .redo_valid(redo_valid),
-      .redo_ready(redo_ready),
       .redo(redo),
+      .oldest_open(oldest_open),
+      .oldest_line(oldest_line),
+      .oldest_tag(oldest_tag),
+      .reuse_held(reuse_held),
+      .kill_valid(kill_valid),
+      .kill_full(kill_full),
+      .kill_line(kill_line),
+      .kill_tag(kill_tag),
       .retire_valid(retire_valid),
       .retire(retire),
       .rewind_valid(rewind_valid),
@@ -407,15 +416,16 @@ module rft_top
       .cls_ready(cls_ready),
       .cls(cls),
       .journal_room(journal_room),
-      .journal_wait(journal_wait),
       .a_start_valid(rx_a_start_valid),
       .a_start(rx_a_start),
       .b_start_valid(rx_b_start_valid),
       .b_start(rx_b_start),
       .line_hold(line_hold),
-      .kill_valid(kill_valid),
-      .kill_line(kill_line),
-      .kill_tag(kill_tag),
+      .oldest_open(oldest_open),
+      .oldest_line(oldest_line),
+      .oldest_tag(oldest_tag),
+      .reuse_held(reuse_held),
+      .kill_full(kill_full),
       .a_end_valid(line_a_end_valid),
       .a_end(line_a_end),
       .b_end_valid(line_b_end_valid),
@@ -425,7 +435,6 @@ module rft_top
       .rewind_valid(rewind_valid),
       .rewind(rewind),
       .redo_valid(redo_valid),
-      .redo_ready(redo_ready),
       .redo(redo),
       .rollback_active(rollback_active),
       .spec_tags(spec_tags),

@@ -104,6 +104,10 @@ module rft_arb_journal_formal
   logic                           kill_full;
   logic                           kill_line;
   logic           [RFT_TAG_W-1:0] kill_tag;
+  logic                           oldest_open;
+  logic                           oldest_line;
+  logic           [RFT_TAG_W-1:0] oldest_tag;
+  logic                           reuse_held;
   logic           [          1:0] line_msg_valid;
   logic           [          1:0] line_end_valid;
   rft_frame_end_t [          1:0] line_end;
@@ -131,13 +135,11 @@ module rft_arb_journal_formal
   logic                                      cls_ready;
   rft_cls_t                                  cls;
   logic                                      journal_room;
-  logic                                      journal_wait;
   logic               [                 1:0] line_hold;
   logic                                      ahead_valid;
   rft_cls_t                                  ahead;
   logic                                      drain_ready;
   logic                                      redo_valid;
-  logic                                      redo_ready;
   rft_cls_t                                  redo;
   logic                                      retire_valid;
   rft_seq_event_t                            retire;
@@ -167,7 +169,6 @@ module rft_arb_journal_formal
       .cls_ready(cls_ready),
       .cls(cls),
       .journal_room(journal_room),
-      .journal_wait(journal_wait),
       .line_hold(line_hold),
       .ahead_valid(ahead_valid),
       .ahead(ahead),
@@ -175,8 +176,15 @@ module rft_arb_journal_formal
       .drain_ready(drain_ready),
       .drain('0),
       .redo_valid(redo_valid),
-      .redo_ready(redo_ready),
       .redo(redo),
+      .oldest_open(oldest_open),
+      .oldest_line(oldest_line),
+      .oldest_tag(oldest_tag),
+      .reuse_held(reuse_held),
+      .kill_valid(kill_valid),
+      .kill_full(kill_full),
+      .kill_line(kill_line),
+      .kill_tag(kill_tag),
       .retire_valid(retire_valid),
       .retire(retire),
       .rewind_valid(rewind_valid),
@@ -266,16 +274,15 @@ module rft_arb_journal_formal
       .alloc_tag(cls.tag),
       .full(journal_full),
       .room(journal_room),
-      .room_wait(journal_wait),
       .a_start_valid(rx_start_valid[RFT_LINE_A]),
       .a_start(rx_start[RFT_LINE_A]),
       .b_start_valid(rx_start_valid[RFT_LINE_B]),
       .b_start(rx_start[RFT_LINE_B]),
       .line_hold(line_hold),
-      .kill_valid(kill_valid),
-      .kill_full(kill_full),
-      .kill_line(kill_line),
-      .kill_tag(kill_tag),
+      .oldest_open(oldest_open),
+      .oldest_line(oldest_line),
+      .oldest_tag(oldest_tag),
+      .reuse_held(reuse_held),
       .write_valid(write_q[2]),
       .write_entry(write_entry),
       .a_end_valid(line_end_valid[RFT_LINE_A]),
@@ -303,7 +310,7 @@ module rft_arb_journal_formal
       .unfail_valid(unfail_valid),
       .unfail_instrument(unfail_instrument),
       .redo_valid(redo_valid),
-      .redo_ready(redo_ready),
+      .redo_ready(!cls_valid || cls_ready),
       .redo(redo),
       .scan_valid(1'b0),
       .scan_instrument('0),

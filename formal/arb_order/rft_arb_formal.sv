@@ -32,7 +32,11 @@ module rft_arb_formal
     input logic           [   RFT_CHANNEL_W-1:0] floor_raise_channel,
     input logic           [       RFT_SEQ_W-1:0] floor_raise_seq,
     input logic                                  journal_room,
-    input logic           [                 1:0] line_hold
+    input logic           [                 1:0] line_hold,
+    input logic                                  oldest_open,
+    input logic                                  oldest_line,
+    input logic           [       RFT_TAG_W-1:0] oldest_tag,
+    input logic                                  reuse_held
 );
 
   localparam rft_cfg_t CFG = '{
@@ -54,12 +58,14 @@ module rft_arb_formal
   };
 
   logic                                      cls_valid;
-  logic                                      journal_wait;
+  logic                                      kill_valid;
+  logic                                      kill_full;
+  logic                                      kill_line;
+  logic               [       RFT_TAG_W-1:0] kill_tag;
   rft_cls_t                                  cls;
   logic                                      ahead_valid;
   rft_cls_t                                  ahead;
   logic                                      drain_ready;
-  logic                                      redo_ready;
   logic                                      expiry_valid;
   logic               [   RFT_CHANNEL_W-1:0] expiry_channel;
   rft_channel_state_t [RFT_CHANNELS_MAX-1:0] channel_state;
@@ -108,8 +114,15 @@ module rft_arb_formal
       .drain_next(drain_next),
       .drain_pending(drain_pending),
       .redo_valid(redo_valid),
-      .redo_ready(redo_ready),
       .redo(redo),
+      .oldest_open(oldest_open),
+      .oldest_line(oldest_line),
+      .oldest_tag(oldest_tag),
+      .reuse_held(reuse_held),
+      .kill_valid(kill_valid),
+      .kill_full(kill_full),
+      .kill_line(kill_line),
+      .kill_tag(kill_tag),
       .retire_valid(retire_valid),
       .retire(retire),
       .rewind_valid(rewind_valid),
@@ -121,7 +134,6 @@ module rft_arb_formal
       .floor_raise_channel(floor_raise_channel),
       .floor_raise_seq(floor_raise_seq),
       .journal_room(journal_room),
-      .journal_wait(journal_wait),
       .line_hold(line_hold),
       .expiry_valid(expiry_valid),
       .expiry_channel(expiry_channel),

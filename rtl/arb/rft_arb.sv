@@ -26,7 +26,6 @@ module rft_arb
     input  logic           cls_ready,
     output rft_cls_t       cls,
     input  logic           journal_room,
-    output logic           journal_wait,
     input  logic     [1:0] line_hold,
     output logic           ahead_valid,
     output rft_cls_t       ahead,
@@ -37,8 +36,16 @@ module rft_arb
     input  logic     [RFT_CHANNELS_MAX-1:0] drain_next,
     input  logic                            drain_pending,
     input  logic                            redo_valid,
-    output logic                            redo_ready,
     input  rft_cls_t                        redo,
+
+    input  logic                 oldest_open,
+    input  logic                 oldest_line,
+    input  logic [RFT_TAG_W-1:0] oldest_tag,
+    input  logic                 reuse_held,
+    output logic                 kill_valid,
+    output logic                 kill_full,
+    output logic                 kill_line,
+    output logic [RFT_TAG_W-1:0] kill_tag,
 
     input logic                               retire_valid,
     input rft_seq_event_t                     retire,
@@ -513,9 +520,7 @@ module rft_arb
   assign source_blocked = journal_room ? '0 :
       ((source_apply | source_shadow) & ~(SOURCES'(1) << SOURCE_REDO));
   assign blocked = (pick & source_blocked) != '0;
-  assign journal_wait = blocked;
   assign take = load && (pick != '0) && !blocked;
-  assign redo_ready = load && pick[SOURCE_REDO];
   assign drain_pop = load && pick[SOURCE_DRAIN] && !source_blocked[SOURCE_DRAIN];
 
   // A head killed by a verdict of this cycle is popped in the next, so that
@@ -525,6 +530,36 @@ module rft_arb
       (load && pick[SOURCE_A] && !source_blocked[SOURCE_A]);
   assign head_used[1] = (head_valid[1] && head_dead_mark[1]) ||
       (load && pick[SOURCE_B] && !source_blocked[SOURCE_B]);
+
+  // Frame kill
+  // A message that finds no room, or a line that waits for a tag the journal
+  // still holds, kills the frame of the oldest journal entry. The decision is
+  // taken here and not in rft_book, because the wait depends on this cycle's
+  // verdicts and line holds, and rft_book only sends state. An end of that
+  // frame in this cycle wins, and the registered kill keeps a second one from
+  // following before the bad end is back.
+  logic oldest_end_now;
+  logic kill_now;
+
+  assign oldest_end_now = (oldest_line == RFT_LINE_A) ?
+      (a_end_valid && a_end.tag == oldest_tag) : (b_end_valid && b_end.tag == oldest_tag);
+  assign kill_now = (blocked || reuse_held) && oldest_open && !oldest_end_now && !kill_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kill_valid <= 1'b0;
+      kill_full  <= 1'b0;
+      kill_line  <= 1'b0;
+      kill_tag   <= '0;
+    end else begin
+      kill_valid <= kill_now;
+      kill_full  <= kill_now && blocked;
+      if (kill_now) begin
+        kill_line <= oldest_line;
+        kill_tag  <= oldest_tag;
+      end
+    end
+  end
 
   // Classifier
   logic [RFT_CHANNEL_W-1:0] pick_channel;
@@ -704,6 +739,19 @@ module rft_arb
     @(posedge clk) disable iff (!rst_n) drain_pending || !drain_empty |-> !line_take;
   endproperty
 
+  // A kill follows a message without room or a held tag one cycle earlier
+  logic kill_reason;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) kill_reason <= 1'b0;
+    else kill_reason <= !journal_room || reuse_held;
+  end
+
+  property kill_for_a_reason;
+    @(posedge clk) disable iff (!rst_n) kill_valid |-> kill_reason;
+  endproperty
+
+  assert property (kill_for_a_reason);
   assert property (drain_after_close);
   assert property (drain_before_lines);
   assert property (cls_held);

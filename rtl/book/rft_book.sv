@@ -37,17 +37,18 @@ module rft_book
     output logic     cls_ready,
     input  rft_cls_t cls,
     output logic     journal_room,
-    input  logic     journal_wait,
 
-    // Frame kill when the journal has no room or a new frame's tag is held
+    // Oldest entry and held tags for the frame kill in rft_arb
     input  logic                             a_start_valid,
     input  rft_frame_start_t                 a_start,
     input  logic                             b_start_valid,
     input  rft_frame_start_t                 b_start,
     output logic             [          1:0] line_hold,
-    output logic                             kill_valid,
-    output logic                             kill_line,
-    output logic             [RFT_TAG_W-1:0] kill_tag,
+    output logic                             oldest_open,
+    output logic                             oldest_line,
+    output logic             [RFT_TAG_W-1:0] oldest_tag,
+    output logic                             reuse_held,
+    input  logic                             kill_full,
 
     // Frame ends
     input logic           a_end_valid,
@@ -61,7 +62,6 @@ module rft_book
     output logic           rewind_valid,
     output rft_seq_event_t rewind,
     output logic           redo_valid,
-    input  logic           redo_ready,
     output rft_cls_t       redo,
     output logic           rollback_active,
     output rft_tags_t      spec_tags,
@@ -246,12 +246,17 @@ module rft_book
   // ---------------------------------------------------------------------
   // Journal
 
-  logic                  kill_full;
+  logic                  redo_ready;
   logic                  undo_converted_valid;
   // The upper id bits are unused when CFG has fewer than 256 instruments
   /* verilator lint_off UNUSEDSIGNAL */
   logic [RFT_INST_W-1:0] undo_converted_instrument;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // rft_arb takes a redo entry in every cycle in which its cls register is
+  // free, so the handshake is formed here from cls and no path runs from
+  // cls_ready through rft_arb and back.
+  assign redo_ready = !cls_valid || cls_ready;
 
   rft_book_journal #(
       .CFG(CFG)
@@ -265,16 +270,15 @@ module rft_book
       .alloc_tag(cls.tag),
       .full(journal_full),
       .room(journal_room),
-      .room_wait(journal_wait),
       .a_start_valid(a_start_valid),
       .a_start(a_start),
       .b_start_valid(b_start_valid),
       .b_start(b_start),
       .line_hold(line_hold),
-      .kill_valid(kill_valid),
-      .kill_full(kill_full),
-      .kill_line(kill_line),
-      .kill_tag(kill_tag),
+      .oldest_open(oldest_open),
+      .oldest_line(oldest_line),
+      .oldest_tag(oldest_tag),
+      .reuse_held(reuse_held),
       .write_valid(journal_write_valid),
       .write_entry(journal_write_entry),
       .a_end_valid(a_end_valid),

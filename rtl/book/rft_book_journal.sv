@@ -28,10 +28,9 @@ module rft_book_journal
     output logic                     full,
     output logic                     room,
 
-    // Kill of the oldest entry's frame when a message finds no room or a
-    // line starts a frame with a tag that the journal still holds
-    input  logic                             room_wait,
-    // Only the tag of a frame start is needed here
+    // State for the kill of the oldest entry's frame in rft_arb, when a
+    // message finds no room or a line starts a frame with a tag that the
+    // journal still holds. Only the tag of a frame start is needed here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                             a_start_valid,
     input  rft_frame_start_t                 a_start,
@@ -39,10 +38,10 @@ module rft_book_journal
     input  rft_frame_start_t                 b_start,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic             [          1:0] line_hold,
-    output logic                             kill_valid,
-    output logic                             kill_full,
-    output logic                             kill_line,
-    output logic             [RFT_TAG_W-1:0] kill_tag,
+    output logic                             oldest_open,
+    output logic                             oldest_line,
+    output logic             [RFT_TAG_W-1:0] oldest_tag,
+    output logic                             reuse_held,
 
     // Entry write, in allocation order
     input logic               write_valid,
@@ -162,6 +161,9 @@ module rft_book_journal
   logic                                          bad_pop;
 
   assign rollback_active = !normal;
+  assign oldest_line = front_entry.cls.line;
+  assign oldest_tag = front_entry.cls.tag;
+  assign reuse_held = reuse_blocked;
 
   // Replay scan, which reads ahead of the prefetch
   logic                   scan_issue;
@@ -381,17 +383,7 @@ module rft_book_journal
       .ended(ended),
       .good(good),
       .retire_now(retire_now),
-      .room(room),
-      .room_wait(room_wait),
-      .reuse_blocked(reuse_blocked),
-      .a_end_valid(a_end_valid),
-      .a_end(a_end),
-      .b_end_valid(b_end_valid),
-      .b_end(b_end),
-      .kill_valid(kill_valid),
-      .kill_full(kill_full),
-      .kill_line(kill_line),
-      .kill_tag(kill_tag),
+      .oldest_open(oldest_open),
       .scan_blocks_retire(scan_blocks_retire),
       .scan_valid(scan_valid),
       .scan_instrument(scan_instrument),

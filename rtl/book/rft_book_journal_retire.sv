@@ -1,7 +1,7 @@
 // Retirement side of the undo journal. The oldest entry retires once its
 // frame has ended good, and goes to the replay pool when its message must be
-// kept for a later replay. A message that finds no room, or a frame start
-// that needs a tag the journal still holds, kills the oldest entry's frame.
+// kept for a later replay. Whether the oldest entry's frame can be killed
+// is also decided here, for the kill in rft_arb.
 // The speculative tags and the applied entries per instrument are kept here.
 module rft_book_journal_retire
   import rft_pkg::*;
@@ -49,20 +49,8 @@ module rft_book_journal_retire
     input  logic               [          1:0][TAGS-1:0] good,
     output logic                                         retire_now,
 
-    // Journal full kill; only the tag of a frame end is needed here
-    input  logic                           room,
-    input  logic                           room_wait,
-    input  logic                           reuse_blocked,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                           a_end_valid,
-    input  rft_frame_end_t                 a_end,
-    input  logic                           b_end_valid,
-    input  rft_frame_end_t                 b_end,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic                           kill_valid,
-    output logic                           kill_full,
-    output logic                           kill_line,
-    output logic           [RFT_TAG_W-1:0] kill_tag,
+    // The oldest entry's frame is open and no rollback is pending
+    output logic oldest_open,
 
     // Replay in progress
     input logic                  scan_blocks_retire,
@@ -120,35 +108,10 @@ module rft_book_journal_retire
   assign retire_now = normal && !front_empty && front_ended && !scan_blocks_retire &&
       !pool_blocks_retire;
 
-  // Journal full kill
-  // The oldest entry's frame is still open here, because an ended good frame
-  // retires and a bad one is rolled back. An end of that frame in this cycle
-  // wins, and the registered kill keeps a second one from following before
-  // the bad end is back.
-  logic front_end_now;
-  logic kill_now;
-
-  assign front_end_now = (front_entry.cls.line == RFT_LINE_A) ?
-      (a_end_valid && a_end.tag == front_entry.cls.tag) :
-      (b_end_valid && b_end.tag == front_entry.cls.tag);
-  assign kill_now = (room_wait || reuse_blocked) && normal && !front_empty && !front_ended &&
-      !front_end_now && !kill_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      kill_valid <= 1'b0;
-      kill_full  <= 1'b0;
-      kill_line  <= 1'b0;
-      kill_tag   <= '0;
-    end else begin
-      kill_valid <= kill_now;
-      kill_full  <= kill_now && room_wait;
-      if (kill_now) begin
-        kill_line <= front_entry.cls.line;
-        kill_tag  <= front_entry.cls.tag;
-      end
-    end
-  end
+  // Kill of the oldest frame
+  // That frame is still open here, because an ended good frame retires and a
+  // bad one is rolled back.
+  assign oldest_open = normal && !front_empty && !front_ended;
 
   // Retire and replay pool outputs
   // A converted entry retires as final only while the replay that converted
@@ -283,18 +246,6 @@ module rft_book_journal_retire
   endproperty
   assert property (bad_frame_walked);
 
-  // A kill follows a message without room or a held tag one cycle earlier
-  logic kill_reason;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) kill_reason <= 1'b0;
-    else kill_reason <= !room || reuse_blocked;
-  end
-
-  property kill_for_a_reason;
-    @(posedge clk) disable iff (!rst_n) kill_valid |-> kill_reason;
-  endproperty
-  assert property (kill_for_a_reason);
 `endif
 
 endmodule

@@ -67,7 +67,6 @@ module tb_book;
   logic rewind_valid;
   rft_seq_event_t rewind;
   logic redo_valid;
-  logic redo_ready = 1'b1;
   rft_cls_t redo;
   logic rollback_active;
   rft_tags_t spec_tags;
@@ -119,15 +118,16 @@ module tb_book;
       .cls_ready(cls_ready),
       .cls(cls),
       .journal_room(),
-      .journal_wait(1'b0),
       .a_start_valid(1'b0),
       .a_start('0),
       .b_start_valid(1'b0),
       .b_start('0),
       .line_hold(),
-      .kill_valid(),
-      .kill_line(),
-      .kill_tag(),
+      .oldest_open(),
+      .oldest_line(),
+      .oldest_tag(),
+      .reuse_held(),
+      .kill_full(1'b0),
       .a_end_valid(a_end_valid),
       .a_end(a_end),
       .b_end_valid(b_end_valid),
@@ -137,7 +137,6 @@ module tb_book;
       .rewind_valid(rewind_valid),
       .rewind(rewind),
       .redo_valid(redo_valid),
-      .redo_ready(redo_ready),
       .redo(redo),
       .rollback_active(rollback_active),
       .spec_tags(spec_tags),
@@ -237,7 +236,6 @@ module tb_book;
   bit [7:0] bad_tags[2][$];
   bit frame_bad[2][256];
   logic [7:0] spec_clear[2][$];
-  int redo_percent = 80;
   bit redo_promote = 0;
   int count_rollback = 0;
   int rollback_lines[$];
@@ -729,7 +727,6 @@ module tb_book;
         cls = cls_queue[0].entry;
       end
     end
-    redo_ready = $urandom_range(0, 99) < redo_percent;
     if (replay_queue.size() > 0) begin
       replay_valid = 1'b1;
       replay = replay_queue[0];
@@ -746,8 +743,9 @@ module tb_book;
       end_frame(1);
     end
 
-    // Redo handshake, passed back on the classifier stream as the arbiter would
-    if (redo_valid && redo_ready) begin
+    // Redo handshake, passed back on the classifier stream as the arbiter would. The
+    // arbiter takes a redo entry whenever its cls register is free.
+    if (redo_valid && (!cls_valid || cls_ready)) begin
       rft_cls_t r = redo;
       // Entries of any frame that ended bad may be dropped instead of redone
       while (expect_redo.size() > 0 && expect_redo[0] !== r && expect_redo[0].source != RFT_SRC_DRAIN
