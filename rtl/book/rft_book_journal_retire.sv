@@ -108,9 +108,9 @@ module rft_book_journal_retire
   assign retire_now = normal && !front_empty && front_ended && !scan_blocks_retire &&
       !pool_blocks_retire;
 
-  // Kill of the oldest frame
-  // That frame is still open here, because an ended good frame retires and a
-  // bad one is rolled back.
+  // Oldest frame for a kill
+  // An oldest entry whose frame has not ended belongs to the line's open
+  // frame, because an ended good frame retires and a bad one is rolled back.
   assign oldest_open = normal && !front_empty && !front_ended;
 
   // Retire and replay pool outputs
