@@ -28,13 +28,13 @@ ports is specified in the interface specification. Types are those of
        end events
    * - ``rft_arb``
      - line queues, the merge of A and B, the drain and redo inputs, the
-       classifier, E, C, F and R per channel, gap timers and expiry
+       classifier, E, C, F and R per channel, gap timers and expiry, the
+       kill of the oldest journal frame when the journal is full or a line
+       takes a tag again that the journal still holds
    * - ``rft_book``
      - the master and mirror book RAMs with SECDED, the read-modify-write
        pipeline, integrity checks, forwarding, the undo journal with
-       retirement, rollback and redo, speculative tags, scrub, top of book,
-       the kill of the oldest frame when the journal is full or a line
-       takes a tag again that the journal still holds
+       retirement, rollback and redo, speculative tags, scrub, top of book
    * - ``rft_frame_kill`` (two)
      - the merge of a killed frame into its line's end events, and the
        filtering of that frame's later messages and real end
@@ -111,6 +111,27 @@ flag, so no path runs from ``drain_valid`` or ``drain`` to ``drain_ready``.
 The order of the two heads is also decided a cycle early, for
 whichever pair of heads comes next.
 
+No path in ``rft_arb`` runs from an input port to an output port without a
+flop, because the port budget leaves such a path no time at all. Two signals
+that would need one are formed elsewhere. The redo stream has no ready
+signal. Redo has the highest priority, so ``rft_arb`` takes a redo entry in
+every cycle in which its ``cls`` register is free, and ``rft_book`` forms the
+transfer itself from ``redo_valid``, its own ``cls_ready`` and the registered
+``cls_valid``. The frame kill is decided and registered in ``rft_arb``,
+because whether a message waits for room depends on the verdicts, line holds
+and drain state of the same cycle. ``rft_book`` sends only state for it: the
+oldest entry's line and tag, whether that frame is still open outside a
+rollback (``oldest_open``), and whether a new frame waits for a tag that the
+journal still holds (``reuse_held``). ``rft_arb`` compares the line end
+events of the cycle with the oldest tag itself, and ``kill_valid`` rises in
+the cycle after the wait.
+
+A line message is written to its queue RAM at the write pointer whenever the
+queue is not full, and only a push moves the pointer. The RAM write enable
+therefore depends on ``msg_valid`` and the queue state alone, and ``cls_ready``,
+which decides through the head register whether the message is pushed or
+goes straight to the head, reaches only the pointer flops.
+
 A window entry reaches the drain buffer four cycles after the apply that
 made its channel's window hold E, and line heads must not be classified in
 between. ``rft_recov`` therefore shows per channel whether the window holds
@@ -158,7 +179,7 @@ cycle 4.
 
 Every unit takes the line A and B end events from ``rft_frame_kill`` rather
 than from ``rft_rx``, and so does ``rft_arb`` for the messages, with no added
-cycle. A kill from ``rft_book`` comes out as a bad end of the line's open
+cycle. A kill from ``rft_arb`` comes out as a bad end of the line's open
 frame (cause ``RFT_END_KILLED``) in the cycle it arrives, so the rollback, the
 retract, the squash, the requeue and the drops of staged and queued messages
 are those of a real bad end. The frame's later messages and its real end are
@@ -424,13 +445,21 @@ both are high.
    * - ``drain_pending``
      - from ``rft_recov``: a window drain is due, running, or has entries on
        their way to ``rft_arb``. Both line heads wait while it is high
-   * - ``redo_valid``, ``redo_ready``, ``redo``
-     - entries resubmitted by the forward walk of a rollback; highest priority
-   * - ``journal_room``, ``journal_wait``
-     - ``journal_room`` is low when the journal has no entry left behind the
-       one on ``cls``. An apply or shadow from a line or a window then stays
-       in place and ``journal_wait`` is raised, and it is classified again
-       after the rollback that the book starts
+   * - ``redo_valid``, ``redo``
+     - entries resubmitted by the forward walk of a rollback, with the
+       highest priority. An entry is taken in every cycle in which ``cls`` is
+       free (not ``cls_valid`` or ``cls_ready``).
+   * - ``journal_room``
+     - low when the journal has no entry left behind the one on ``cls``. An
+       apply or shadow from a line or a window then stays in place and kills
+       the oldest journal frame, and it is classified again after the
+       rollback that the kill starts
+   * - ``kill_valid``, ``kill_full``, ``kill_line``, ``kill_tag``
+     - the frame that owns the oldest journal entry is treated as bad,
+       because a message found no room (``kill_full``) or a held tag is
+       waiting. The pulse comes only while that frame is open,
+       no rollback is pending and its own end does not arrive in the same
+       cycle
    * - ``line_hold``
      - from ``rft_book``, one bit per line: the line's head is not taken
    * - ``retire_valid``, ``retire``
@@ -495,11 +524,10 @@ both are high.
      - level 0 of one side for the register file
    * - ``rollback_active``
      - from a bad frame end until the forward walk has finished
-   * - ``kill_valid``, ``kill_line``, ``kill_tag``
-     - the frame that owns the oldest journal entry is treated as bad,
-       because ``journal_wait`` found the journal full or a held tag is
-       waiting. The pulse comes only while that frame is open and no
-       rollback is pending
+   * - ``oldest_open``, ``oldest_line``, ``oldest_tag``, ``reuse_held``
+     - the state that the kill in ``rft_arb`` needs: the line and tag of the
+       oldest journal entry, whether that frame is still open while no
+       rollback is pending, and whether a held tag is waiting
    * - ``a_start_*``, ``b_start_*``, ``line_hold``
      - a frame start whose tag still has entries in the journal raises
        ``line_hold`` for its line. ``rft_arb`` then takes nothing from that
