@@ -288,6 +288,15 @@ into flops. Its synthesis finds no path from an input port to an output port
 and its worst path to an output port, from a flop to `s_axil_wready`, has
 +936.3 ps.
 
+The `rft_arb` row is also older than its RTL. On commit 604b1a3 `make synth`
+gives 30,334 cells and a worst slack of -1,052.2 ps, from `a_end[8]` through
+the head verdict, the pick and the take to a flop. An OpenSTA check from
+every input port to every output port of that netlist finds no path. On
+commit 3bd5a79 the same check found paths to `journal_wait` from the frame
+ends, `line_hold`, `drain_pending`, `rollback_active` and `redo_valid`
+among others, and to `redo_ready` from `cls_ready` and `redo_valid`. The
+worst path to an output port now starts at a flop and has +613.7 ps.
+
 The worst `rft_syst` path runs through the scheduler from `rollback_active`
 to `issue_valid` with no flop between, 18 cells and 2.9 ns of logic. A path
 that crosses a unit with no flop has less than no time under the port budget,
@@ -356,9 +365,9 @@ gives these worst paths:
 
 The first two are combinational paths from an input port to an output port.
 The port budget of `syn/rft.sdc` leaves such a path no time at all (1,408 ps
-outside on each side of a 2,560 ps period), so they can only be met by a
-register on one side, which changes the arbiter's latency and is left to
-the RTL. Inputs that go straight to a flop need about 300 ps of hold delay,
+outside on each side of a 2,560 ps period). The RTL has since removed both
+with no added register, by forming the redo handshake in `rft_book` and
+deciding the frame kill in `rft_arb` (the `make synth` notes above). Inputs that go straight to a flop need about 300 ps of hold delay,
 because the port's minimum delay (-64 ps) is taken against an ideal clock
 while the flops see 169 ps to 332 ps of clock tree. Hold repair added 15.8 %
 of area in buffers, 3,852 endpoints failed hold before it and 188 after, and
@@ -409,9 +418,8 @@ decision within the specification's bounds, and none hangs the block.
   and BC, but `make pnr` still fails, because `rft_arb` at two channels stops
   in clock tree synthesis (the layout table and its notes above). Under the
   port budget of `syn/rft.sdc` a combinational path from an input port to an
-  output port cannot be met. `rft_arb` has such paths (`journal_wait`,
-  `redo_ready`), and so has `rft_syst` from `rollback_active` to
-  `issue_valid` and `issue_spread`. `rft_dec` uses `issue_valid` only in
+  output port cannot be met. `rft_syst` has such paths, from
+  `rollback_active` to `issue_valid` and `issue_spread`. `rft_dec` uses `issue_valid` only in
   assertions and takes `issue_spread` straight into a flop, so the pick
   could be made without `rollback_active` and the rest registered, but this
   has not been done. The `rft_csr` layout, which routes cleanly but fails
@@ -427,9 +435,8 @@ decision within the specification's bounds, and none hangs the block.
   placement (`make synth`) every unit misses. `rft_dec` misses by 59.0 ns
   and `rft_book` by 49.3 ns, each on the unbuffered bank write enable of a
   RAM, `rft_recov` by 11.1 ns at the write enable of a pool link RAM, and
-  `rft_arb` by 1.9 ns from `cls_ready` to the write enable of the line A
-  queue RAM. The compare, take and expiry chain of `rft_arb` is still deep
-  logic.
+  `rft_arb` by 1.1 ns from `a_end[8]` to a flop (commit 604b1a3). The
+  compare, take and expiry chain of `rft_arb` is still deep logic.
 - The whole-block netlist (`make netlist`) has passed its synthesis and its
   reset check from unknown values, but not the `startup` test, so `make
   netlist` fails. The Verilator build of the testbench around the
