@@ -15,6 +15,23 @@ if [ ! -f "$netlist" ]; then
 fi
 cfg=$(grep -v '^#' "$root/dv/netlist/top_cfg.txt" | tr -d ' \n')
 
+# Verilator runs the netlist with every cell instance replaced by its Liberty function, and
+# those functions are first checked against the PDK's own models in Icarus. On the netlist as it
+# is, Verilator's module inlining grows faster than linearly with the number of instances in one
+# module and had not finished after 37 minutes. Turning inlining off moves the same growth into
+# its scope and link passes.
+cell_list=$(grep -o -E '^ +[A-Za-z0-9_]+_ASAP7_75t_R ' "$netlist" | sort -u | tr -d ' ')
+python3 "$root/dv/netlist/cell_models.py" --check "$work/tb_cells.sv" "$work/cells_check.v" $cell_list
+if ! iverilog -g2012 -o "$work/cells.vvp" "$work/tb_cells.sv" "$work/cells_check.v" "$cells"/*RVT*.v \
+  2> "$work/cells_compile.log" || ! vvp -n "$work/cells.vvp" > "$work/cells_check.log" 2>&1 \
+  || ! grep -q '^PASS cell models' "$work/cells_check.log"; then
+  grep -m5 '^FAIL' "$work/cells_check.log" || true
+  echo "FAIL cell models; see $work/cells_check.log and $work/cells_compile.log"
+  exit 1
+fi
+grep '^PASS cell models' "$work/cells_check.log"
+python3 "$root/dv/netlist/cell_models.py" --expand "$netlist" "$work/rft_top_cells.v.new"
+
 # Testbench build with the netlist in place of the RTL
 # Files are replaced only when they change, so that a second run reuses the build
 update() {
@@ -25,8 +42,9 @@ update() {
   echo "\`define RFT_TB_CFG $cfg"
 } > "$work/rft_tb_netlist.svh.new"
 update "$work/rft_tb_netlist.svh"
-printf '%s\n' "$work/rft_tb_netlist.svh" "$root/rtl/rft_pkg.sv" "$netlist" "$cells"/*RVT*.v "$cells/empty.v" \
-  "$root"/syn/macros/*.v > "$work/netlist.f.new"
+update "$work/rft_top_cells.v"
+printf '%s\n' "$work/rft_tb_netlist.svh" "$root/rtl/rft_pkg.sv" "$work/rft_top_cells.v" "$root"/syn/macros/*.v \
+  > "$work/netlist.f.new"
 update "$work/netlist.f"
 printf '%s\n' "$tests" > "$work/tests.list"
 # The netlist model is compiled without optimisation, because at -O1 its C++ takes far longer
