@@ -1116,8 +1116,8 @@ and passes the configuration of ``dv/netlist/top_cfg.txt`` as ``CFG``:
 Channels, legs, book copies, the decision queue and the tag and sequence
 widths stay at their full size. The testbench uses 16 instruments and 8
 spreads, so every instrument and spread it configures is still there. At
-this configuration the netlist has 448,322 cells, 76 of them register-file
-macros, and its synthesis takes about 27 minutes.
+this configuration the netlist has 445,391 cells, 76 of them register-file
+macros, and its synthesis takes about half an hour.
 
 ``make netlist`` synthesizes the netlist and runs two checks on it:
 
@@ -1137,8 +1137,20 @@ macros, and its synthesis takes about 27 minutes.
        unknown in the first four clocks without reset, and after reset each
        of the 12 control outputs is 0 or 1 in each of 400 idle cycles
 
-Both checks simulate the netlist with the platform's ASAP7 cell models and
-the register-file models of ``syn/macros``. The testbench takes the netlist
+Both checks use the register-file models of ``syn/macros``. The Icarus check
+simulates the platform's ASAP7 cell models. Verilator cannot take a flat
+netlist of this size as it is, because its module inlining grows faster than
+linearly with the number of instances in one module. ``run_top.sh`` therefore
+hands Verilator a copy in which every cell instance is replaced by the
+function of its cell, written by ``dv/netlist/cell_models.py`` from the ASAP7
+Liberty files. A gate becomes an assignment, for example
+``assign n = (a & b) | (c);`` for an ``AO21x1``, and a flop becomes an always
+block on its clock and its asynchronous set and reset. Before the build, an
+Icarus testbench from the same script drives each cell type of the netlist
+and its function alike and compares them: every input combination for a
+gate, and 4,000 random steps for a flop, with data and clock never changing
+together. The Verilator build of the expanded netlist has not finished yet
+(README, Known issues). The testbench takes the netlist
 through two defines. ``RFT_TB_CFG`` sets its configuration, and
 ``RFT_TB_NETLIST`` instantiates ``rft_top`` without a parameter and leaves out
 the cover points and the book bit flips, which reach into the RTL hierarchy.

@@ -377,17 +377,32 @@ The whole-block netlist, `make netlist`, is synthesized by the flow's own
 synthesis step at 16 instruments, 4 levels, 8 spreads, a 64-entry journal, a
 128-entry pool, a 32-entry window, 16 staging entries and 64-entry line
 queues (channels, legs, book copies, the decision queue and every width at
-full size). On commit 23352b6 it gives 448,322 cells with 76 register-file
-macros in 27 minutes, with a peak of 1.8 GB. In Icarus, started from unknown
-values, 8 of its 12 control outputs are unknown before reset, and all 12 are
-known in each of 400 idle cycles after reset (`dv/netlist/run_top_x.sh`, 105 s
-and 4.9 GB to compile, 172 s to run). The `startup` test against this netlist
-(`dv/netlist/run_top.sh`) has not run. Its Verilator build stayed at 4.8 GB,
-so it fits the machine, but after 31 minutes it was still inside Verilator,
-with no C++ written, and it was stopped. The testbench does not compile in
-Icarus 13, which stops at the first structure literal with member names in
-`rft_pkg`. The `rft_rx` netlist of the layout run above, started from
-unknown values in Icarus, fails `dv/netlist/run_rx.sh` with 37 errors.
+full size). On commit 3bd5a79 it gives 445,391 cells with 76 register-file
+macros in 36 minutes, with a peak of 1.8 GB (`dv/netlist/synth_top.sh`, on
+a loaded machine). In Icarus, started from unknown values, 8 of its 12
+control outputs are unknown before reset, and all 12 are known in each of
+400 idle cycles after reset (`dv/netlist/run_top_x.sh`, 120 s and 4.9 GB to
+compile, 194 s and 1.8 GB to run).
+
+For the `startup` test (`dv/netlist/run_top.sh`) Verilator does not take the
+netlist with its cells as module instances. Its module inlining grows faster
+than linearly with the number of instances in one module. On the whole
+block it was still inlining after 37 minutes (4.1 GB) with plain functional
+models of the cells, and an earlier build with the PDK's models was stopped
+inside Verilator after 31 minutes. With
+inlining off, its scope and link passes grow in the same way. So the script
+replaces every cell instance by the function of its cell in the ASAP7
+Liberty files, an assignment for a gate and an always block for a flop, and
+keeps the RAM macros. Before that, an Icarus testbench compares each of the
+53 cell types of the netlist with the PDK's own model, over every input
+combination for a gate and 4,000 random steps for a flop, and all 53 match.
+On commit 2549cb2 Verilator got through inlining on the expanded netlist, but
+it spent its last 18 minutes building the serial code of its NBA region, at
+7.0 GB and growing, and was stopped after 31 minutes, so `startup` has not
+run against the netlist.
+
+The `rft_rx` netlist of the layout run above, started from unknown values in
+Icarus, fails `dv/netlist/run_rx.sh` with 37 errors.
 Control outputs are unknown in four cycles near 1.36 us, every one of the 31
 messages seen is flagged, with unknown bits in its low byte (the frame tag),
 and 11 frames end good where 12 were expected. The netlist of an earlier
@@ -430,12 +445,14 @@ decision within the specification's bounds, and none hangs the block.
   `rft_arb` by 1.9 ns from `cls_ready` to the write enable of the line A
   queue RAM. The compare, take and expiry chain of `rft_arb` is still deep
   logic.
-- The whole-block netlist (`make netlist`) has passed its synthesis and its
-  reset check from unknown values, but not the `startup` test, so `make
-  netlist` fails. The Verilator build of the testbench around the
-  448,322-cell netlist was stopped after 31 minutes at 4.8 GB, still inside
-  Verilator with no C++ written. Icarus 13 cannot compile the testbench,
-  because it does not parse the structure literals of `rft_pkg`.
+- The `startup` test has not run against the whole-block netlist, so `make
+  netlist` fails. Its synthesis and its reset check from unknown values pass.
+  Verilator does not finish the flat 445,391-cell netlist with its cells as
+  module instances (stopped in module inlining), and with the cells expanded
+  into their functions it was stopped after 31 minutes (7.0 GB) in the
+  ordering of its NBA region. Icarus 13 cannot compile the testbench, which
+  uses unpacked structures and classes of the reference model besides the
+  structure literals of `rft_pkg`.
 - The gate-level test of the `rft_rx` layout netlist (`dv/netlist/run_rx.sh`)
   fails with 37 errors (see the layout section). It last passed on an
   earlier `rft_rx`.
