@@ -590,7 +590,7 @@ module rft_csr
       case (read_state)
         READ_IDLE: begin
           arready_q <= !ar_fire;
-          if (s_axil_arvalid && s_axil_arready) begin
+          if (ar_fire) begin
             read_address <= {s_axil_araddr[15:2], 2'b00};
             read_table   <= read_table_now;
             read_state   <= read_table_now.hit ? READ_TABLE : READ_SELECT;
