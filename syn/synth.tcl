@@ -1,4 +1,4 @@
-# Full-size synthesis of one unit of the calendar build on ASAP7, large RAMs on register-file macros
+# Full-size synthesis of one unit of the calendar build on ASAP7, or of rft_top around the unit netlists
 set build $::env(RFT_SYNTH_DIR)
 set top $::env(RFT_TOP)
 set libs [lsort [glob $::env(RFT_LIB_DIR)/*.lib]]
@@ -10,7 +10,28 @@ foreach macro_lib $::env(RFT_MACRO_LIBS) {
   yosys read_liberty -lib $macro_lib
   lappend macro_args --blackboxed-module [file rootname [file tail $macro_lib]]
 }
-yosys read_slang -D SYNTHESIS -f $::env(RFT_FILELIST) --top $top {*}$macro_args
+
+if {$top eq "rft_top"} {
+  yosys read_slang -D SYNTHESIS -f $::env(RFT_FILELIST) --top rft_top --best-effort-hierarchy \
+    {*}$macro_args
+
+  # Each unit instance becomes a black box of the netlist that the unit's own run wrote, so its
+  # ports are checked against that netlist. The units' elaborated modules are then unused.
+  foreach pair $::env(RFT_INSTANCES) {
+    lassign [split $pair =] instance netlist
+    yosys chtype -set $netlist rft_top/$instance
+  }
+  foreach netlist [lsort -unique [lmap pair $::env(RFT_INSTANCES) {lindex [split $pair =] 1}]] {
+    yosys read_verilog -lib $build/$netlist.v
+  }
+} elseif {$top eq "rft_rx_snap"} {
+  # The snapshot line's receiver, kept under a name of its own for the top-level run
+  yosys read_slang -D SYNTHESIS -f $::env(RFT_FILELIST) --top rft_rx -G SNAPSHOT=1 {*}$macro_args
+  yosys rename rft_rx rft_rx_snap
+} else {
+  yosys read_slang -D SYNTHESIS -f $::env(RFT_FILELIST) --top $top {*}$macro_args
+}
+
 yosys hierarchy -check -top $top
 yosys synth -top $top -flatten
 yosys dfflibmap -liberty [lsearch -inline $libs *SEQ*] -dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7*
