@@ -1041,12 +1041,6 @@ coroutines unoptimised), and the ``rft_book`` copies at -O0.
      - fill flip
      - tb first_cycle 1
      - killed (check failed)
-   * - m30
-     - csr
-     - ``rft_csr.sv:593``
-     - invert condition
-     - tb startup 1
-     - killed (assertion)
    * - m31
      - book
      - ``rft_book_errors.sv:130``
@@ -1089,6 +1083,12 @@ coroutines unoptimised), and the ``rft_book`` copies at -O0.
      - fill flip
      - unit/book journal_replay
      - survived, waived
+   * - m38
+     - dec
+     - ``rft_dec.sv:365``
+     - bit flip
+     - tb stress_long 12
+     - killed (assertion)
 
 The waiver of m06 holds because the drag of F and R behind C acts only when
 they trail C by more than 2^30 sequences, which no simulation can reach. The
@@ -1107,6 +1107,21 @@ split into banks. Rows m31 to m36 were then drawn with seed 1 at commit
 0571a8d, and m37 with seed 2 at commit 25ba41e, which brings the table back
 to 30 rows. m36 first named the calendar array test, which it survived, and
 its test is now the ratio array test, which kills it.
+
+Row m30 (``rft_csr.sv:593``) has left the table as well. Its line tested
+``s_axil_arvalid && s_axil_arready`` beside the equal signal ``ar_fire``,
+and now uses ``ar_fire`` like the rest of the read path, so the runner
+reports it as ``line gone``. Row m38 was drawn in its place with seed 3 at
+commit e3f102e. Four units were below their share of control lines
+(``rft_arb``, ``rft_book``, ``rft_csr`` and ``rft_dec``), and the shuffle
+reached a line of ``rft_dec`` first, which counts the decisions admitted to
+the queue in a cycle. With the fault, the second decision of a cycle is admitted
+when only one slot is left. m38 first named ``backpressure``, which it
+survived. ``stress_long`` with seed 12 kills it through the assertion
+``decisions_bounded`` of ``rft_dec``. m30, m33 (the other row in
+``rft_csr``) and m38 with ``backpressure`` were run with
+``scripts/mutants_run.sh`` on two slots in 790 s, and m33 was killed as
+before. m38 with ``stress_long`` then ran alone on one slot in 985 s.
 
 The tests added for the survivors all pass on the unchanged design.
 

@@ -165,15 +165,19 @@ described in `doc/verification.rst`. Murphi models, `make model` (outside
 CI): all four runs pass.
 
 Mutation, `make mutants`: 30 deliberate test bugs, each applied to a copy of
-the RTL and run against its own test. The table started with 30 rows, six
-left it because later RTL changes removed their lines and m09 when
-`rft_book` was split, and seven were drawn anew (m31 to m37). In the
-clean-clone run below all 30 rows were judged on the current RTL: 28 were
+the RTL and run against its own test. The table started with 30 rows. Eight
+left it because later RTL changes removed their lines (among them m09 when
+`rft_book` was split and m30 when the read handshake of `rft_csr` took
+`ar_fire`), and eight were drawn anew (m31 to m38). In the clean-clone run below all 30 rows
+of the table at that commit (m30 in place of m38) were judged: 28 were
 killed, 11 of them through an assertion and 1 through the cycle watchdog,
 and m06 and m37 survived and are waived with their reasons
 (`doc/verification.rst` lists every row). After the instrument and threshold
 tables moved into their own modules, the seven rows in the changed files
 (m01, m02, m03, m14, m19, m25, m36) were run again and all were killed.
+Since then m30 has been reported as `line gone`, m33 (the other row in
+`rft_csr`) was killed again, and m38 in `rft_dec` is killed by
+`stress_long` with seed 12 through an assertion.
 Two more faults were planted by hand on copies for the checks that came with
 the table move: a `rft_dec` that sends a wrong line tag fails the tag check
 of `startup`, `event_span`, `tag_reuse` and `bad_frame`, and a job that keeps
