@@ -1110,7 +1110,7 @@ Gate-level test
 ~~~~~~~~~~~~~~~
 
 The whole block is tested as a netlist at a reduced configuration, because
-at full size its units add up to about 800,000 cells in ``make synth``,
+at full size it has 797,590 cells in ``make synth``,
 which is too large to simulate on our machines. ``dv/netlist/synth_top.sh`` runs the flow's own synthesis step on
 ``rft_top`` with ``syn/config.mk`` and the RAMs on the register-file macros,
 and passes the configuration of ``dv/netlist/top_cfg.txt`` as ``CFG``:

@@ -385,9 +385,10 @@ findings are below.
        and drives 256 loads.
      - medium
      - ``make synth`` times every unit at full size, against the same port
-       budget as the layout.
-     - ``make synth`` per unit at full size; the whole block at full size
-       is not yet synthesized (known issues)
+       budget as the layout, and then the whole block linked from the unit
+       netlists, with the worst path between two units.
+     - ``make synth`` per unit and for the whole block at full size (the
+       crossing paths miss before placement, see known issues)
    * - CL-5
      - A port delay split that uses the whole period leaves nothing for the
        route between units and the skew between their clock trees, so two

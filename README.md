@@ -94,7 +94,7 @@ make lint test elab coverage formal mutants
 | `make formal` | the SymbiYosys proofs and the Verilator runs with the same properties bound in |
 | `make mutants` | the deliberate test bugs of `dv/tests/cases/mutants.tsv`, each on its own copy of the RTL against its own test |
 | `make model` | the Murphi models of the sequencing protocol (outside CI; needs the Debian package rumur) |
-| `make synth` | per-unit synthesis and slow-corner timing before placement (outside CI) |
+| `make synth` | synthesis of every unit and of the whole block at full size, with slow-corner timing before placement (outside CI) |
 | `make pnr-place`, `make pnr` | OpenROAD-flow-scripts per unit, to placement with timing repair, or through routing (outside CI) |
 | `make netlist` | the flow's synthesis of the whole block at a reduced configuration, `startup` against that netlist in Verilator, and the reset from unknown values in Icarus (outside CI) |
 
@@ -253,10 +253,11 @@ compiles every object again). Top-level copies build with the testbench's
 own options (the design at -O1), because m14's test ran for about 360 s at
 -O0 before the cycle watchdog stopped it.
 
-Synthesis before placement, measured by `make synth` on commit 23352b6 (Yosys
+Synthesis before placement, measured by `make synth` on commit ab5de81 (Yosys
 and ABC on ASAP7 RVT cells at the slow corner, each unit of the calendar build
 on its own at full size, RAM arrays as macro black boxes, then OpenROAD
-`repair_design` and timing against 2.56 ns). Every unit port has the budget of
+`repair_design` and timing against 2.56 ns), except where a row names another
+commit. Every unit port has the budget of
 `syn/rft.sdc`, which is half of the period less a 256 ps route and skew
 reserve on each side. The boundary path is the worst path from an input port
 or to an output port. Peak memory is the larger of the Yosys and OpenROAD
@@ -266,13 +267,15 @@ on the path.
 
 | unit | cells | worst slack (ps) | worst boundary path | boundary slack (ps) | peak memory (MB) | time (s) |
 | --- | --- | --- | --- | --- | --- | --- |
-| rft_rx | 8,542 | -1,055.9 | `table_req[40]` to a flop | -885.6 | 229 | 25 |
-| rft_arb | 30,800 | -1,890.7 | `cls_ready` to the write enable of the line A queue RAM | -1,890.7 | 337 | 70 |
-| rft_book | 210,079 | -49,271.0 | `cls_valid` to the read enable of the ask RAM of book copy 0 | -7,517.0 | 1,461 | 814 |
-| rft_recov | 84,784 | -11,147.4 | `pool_push[111]` to the write enable of a pool link RAM | -11,147.4 | 635 | 755 |
-| rft_syst | 337,784 | -2,017.3 | `table_req[39]` to a flop | -2,017.3 | 1,552 | 632 |
-| rft_dec | 97,715 | -58,960.3 | `tail[5683]` to a flop | -58,960.3 | 738 | 304 |
-| rft_csr | 10,046 | -825.5 | `s_axil_awaddr[15]` to a flop | +358.2 | 241 | 21 |
+| rft_rx (lines A and B) | 8,542 | -1,055.9 | `table_req[40]` to a flop | -885.6 | 233 | 25 |
+| rft_rx (snapshot line) | 8,314 | -1,098.9 | `table_req[40]` to a flop | -950.3 | 232 | 24 |
+| rft_arb | 30,800 | -1,890.7 | `cls_ready` to the write enable of the line A queue RAM | -1,890.7 | 351 | 87 |
+| rft_book | 210,079 | -49,271.0 | `cls_valid` to the read enable of the ask RAM of book copy 0 | -7,517.0 | 1,481 | 1,302 |
+| rft_recov | 84,784 | -11,147.4 | `pool_push[111]` to the write enable of a pool link RAM | -11,147.4 | 663 | 1,008 |
+| rft_syst (706dd33) | 337,784 | -2,017.3 | `table_req[39]` to a flop | -2,017.3 | 1,552 | 632 |
+| rft_dec | 97,715 | -58,960.3 | `tail[5683]` to a flop | -58,960.3 | 784 | 380 |
+| rft_csr | 10,099 | -865.6 | `s_axil_awaddr[15]` to a flop | +387.4 | 246 | 22 |
+| rft_top, whole block | 797,590 | -57,618.4 | `ladder_rsp_ready` to a flop of `rft_dec` | -286.1 | 5,038 | 1,289 |
 
 Flop names do not survive synthesis, so a path that ends at a flop names only
 its start. The worst `rft_book` path is a single NOR2 cell that drives the
@@ -284,13 +287,14 @@ pool link RAM, after two cells on unbuffered nets that take 5.0 ns and 2.8 ns.
 In `rft_arb` the classifier's `cls_ready` reaches the write enable of the line
 A queue RAM through seven cells, the last of which takes 1.6 ns on its
 fan-out. The worst `rft_rx` and `rft_csr` paths start at a flop whose output
-and first inverter take 1.6 ns and 3.1 ns on an unbuffered fan-out. The
-`rft_csr` row was measured on the RTL after commit 23352b6, in which every
-AXI4-Lite output comes from a flop and the owners' table answer goes only
-into flops. Its synthesis finds no path from an input port to an output port
-(the earlier path from `table_rsp_valid` to `s_axil_rvalid` had -430.1 ps),
-and its worst path to an output port, from a flop to `s_axil_wready`, has
-+936.3 ps.
+and first inverter drive unbuffered fan-outs and take 1.6 ns (`rft_rx`) and
+2.9 ns (`rft_csr`) together. Every
+AXI4-Lite output of `rft_csr` comes from a flop and the owners' table answer
+goes only into flops. Its synthesis finds no path from an input port to an
+output port (an earlier path from `table_rsp_valid` to `s_axil_rvalid` had
+-430.1 ps), and its worst path to an output port, from a flop to
+`s_axil_wready`, has +936.3 ps. The `rft_rx` rows predate the reset of the
+IPv4 header sum (commit edb8308).
 
 A path that crosses a unit with no flop has less than no time under the port
 budget, because the external delays at its two ends add up to 2,816 ps, more
@@ -306,10 +310,53 @@ earlier netlist had paths to `issue_valid` and to every bit of
 whose first NAND2 takes 1.6 ns on an unbuffered fan-out. The worst path to an
 output port runs from a flop through the round-robin pick to
 `issue_spread[0]` (-755.5 ps), because the pick takes 1.9 ns of the 1,152 ps
-that the budget leaves inside the unit. `rft_dec` gives the same row on
-706dd33 as on 23352b6. The same OpenSTA check on its netlist finds paths from
-`m_axis_tready` to the decision counter increments `counts[3:0]`, the worst
-through 14 cells with -872.9 ps.
+that the budget leaves inside the unit. `rft_dec` gives the same cells and
+slacks on 706dd33 as on ab5de81. The same OpenSTA check on its netlist finds
+paths from `m_axis_tready` to the decision counter increments `counts[3:0]`,
+the worst through 14 cells with -872.9 ps.
+
+The whole block is timed after the units. `rft_top` is read with its
+hierarchy, every unit instance is replaced by a black box of the netlist that
+the unit's own run wrote, and only the top's own logic (the two frame kill
+filters and some glue, 299 cells) is synthesized. The snapshot receiver is
+`rft_rx` with `SNAPSHOT` set, which gets its own run and row. OpenROAD links
+the unit netlists and the top's own netlist into one flat design, runs
+`repair_design` and times it with
+`syn/rft.sdc` on the ports of `rft_top`, so the block's ports get the same
+budget as a unit's. Because every unit is synthesized on its own, no logic
+is optimized across a unit boundary. In the row above the peak memory is that
+of OpenROAD (Yosys peaked at
+4.2 GB, most of it for reading the unit netlists as black boxes), and the
+time covers the top's own synthesis (159 s) and the timing of the whole
+block. The whole `make synth` took 4,840 s and at most 5.0 GB, run in one
+test slot under a 12 GB `ulimit -v` while layouts ran beside it, so its
+times are longer than on an idle machine.
+
+A path crosses units when its start and end cells lie in different units.
+A cell belongs to the unit instance that its flattened name begins with (for
+example `u_book/_1234_`), the top's own cells count as one more unit, and
+ports belong to none, so port paths are the boundary paths of the table. The
+timing script runs one search per receiving unit, from the cells of every
+other unit, and reports the worst of them in full.
+
+| receiving unit | worst sending unit | worst slack (ps) |
+| --- | --- | --- |
+| `u_dec` | `u_syst` | -57,618.4 |
+| `u_recov` | `u_book` | -11,006.7 |
+| `u_book` | `u_arb` | -6,099.7 |
+| `u_arb` | `u_book` | -4,681.4 |
+| `u_syst` | `u_book` | -845.7 |
+| `u_rx_s` | `u_csr` | +285.7 |
+| `u_rx_a`, `u_rx_b` | `u_csr` | +352.0 |
+| `u_csr` | `u_book` | +1,084.4 |
+| `rft_top` itself | `u_rx_a` | +1,777.9 |
+
+The worst unit-crossing path starts at a flop of `rft_syst` and ends at a
+flop of `rft_dec`. After an inverter in `rft_dec` it meets the AND of
+`tail_valid` with 218 loads (31.8 ns) and then a NAND2 of 24.1 ns, the same
+unbuffered nets as the worst `rft_dec` path in its own run, so it says more
+about buffering before placement than about logic depth. The other crossing
+paths have not been read cell by cell.
 
 Placed timing, measured by `make pnr-place` (OpenROAD-flow-scripts on ASAP7,
 each unit of the calendar build on its own at full size, RAMs over 4,096 bits
@@ -454,8 +501,13 @@ decision within the specification's bounds, and none hangs the block.
   place. `rft_dec` has no configuration under 40,000 cells, and `rft_recov`,
   `rft_book` and `rft_syst` have not been laid out since the tables moved
   into the units. `syn/config.mk` still names the reduced configuration of
-  `rft_syst` from the earlier RTL. The whole block has not been synthesized
-  at full size (its units add up to about 800,000 cells, counting the three `rft_rx`). Before
+  `rft_syst` from the earlier RTL. The whole block is synthesized at full
+  size only by linking the separately synthesized unit netlists (797,590
+  cells on ab5de81, before the `rft_syst` and `rft_rx` changes of 706dd33
+  and edb8308), so nothing is optimized across a unit boundary. Its worst
+  unit-crossing path, from `rft_syst` into `rft_dec`, misses by 57.6 ns on
+  the unbuffered `tail_valid` net, and the paths between `rft_arb` and
+  `rft_book` miss by 4.7 ns and 6.1 ns. Before
   placement (`make synth`) every unit misses. `rft_dec` misses by 59.0 ns
   and `rft_book` by 49.3 ns, each on the unbuffered bank write enable of a
   RAM, `rft_recov` by 11.1 ns at the write enable of a pool link RAM, and
