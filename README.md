@@ -269,11 +269,11 @@ on the path.
 | --- | --- | --- | --- | --- | --- | --- |
 | rft_rx (lines A and B) | 8,542 | -1,055.9 | `table_req[40]` to a flop | -885.6 | 233 | 25 |
 | rft_rx (snapshot line) | 8,314 | -1,098.9 | `table_req[40]` to a flop | -950.3 | 232 | 24 |
-| rft_arb | 30,800 | -1,890.7 | `cls_ready` to the write enable of the line A queue RAM | -1,890.7 | 351 | 87 |
+| rft_arb (61d9ca3) | 30,800 | -1,890.7 | `cls_ready` to the write enable of the line A queue RAM | -1,890.7 | 352 | 106 |
 | rft_book | 210,079 | -49,271.0 | `cls_valid` to the read enable of the ask RAM of book copy 0 | -7,517.0 | 1,481 | 1,302 |
 | rft_recov | 84,784 | -11,147.4 | `pool_push[111]` to the write enable of a pool link RAM | -11,147.4 | 663 | 1,008 |
-| rft_syst (706dd33) | 337,784 | -2,017.3 | `table_req[39]` to a flop | -2,017.3 | 1,552 | 632 |
-| rft_dec | 97,715 | -58,960.3 | `tail[5683]` to a flop | -58,960.3 | 784 | 380 |
+| rft_syst (61d9ca3) | 337,784 | -2,017.3 | `table_req[39]` to a flop | -2,017.3 | 1,719 | 654 |
+| rft_dec (61d9ca3) | 97,715 | -58,960.3 | `tail[5683]` to a flop | -58,960.3 | 784 | 383 |
 | rft_csr | 10,099 | -865.6 | `s_axil_awaddr[15]` to a flop | +387.4 | 246 | 22 |
 | rft_top, whole block | 797,590 | -57,618.4 | `ladder_rsp_ready` to a flop of `rft_dec` | -286.1 | 5,038 | 1,289 |
 
@@ -301,8 +301,11 @@ budget, because the external delays at its two ends add up to 2,816 ps, more
 than the period. On 23352b6 the worst `rft_syst` path was such a path, from
 `rollback_active` through the scheduler to `issue_valid`, 18 cells and 2.9 ns
 of logic (-3,203.6 ps, 338,416 cells). The scheduler now picks without
-`rollback_active` and sends the issue pulse to `rft_dec` from a flop, and the
-`rft_syst` row above was measured on commit 706dd33. OpenSTA's
+`rollback_active` and sends the issue pulse to `rft_dec` from a flop. The
+`rft_syst`, `rft_dec` and `rft_arb` rows above were measured with
+`RFT_UNITS="rft_syst rft_dec rft_arb" scripts/synth.sh` on commit 61d9ca3,
+which holds that change, and `rft_syst` gives the same cells and slacks as
+on 706dd33. OpenSTA's
 `report_checks -from [all_inputs] -to [all_outputs]` on the netlist of
 `make synth` finds no path from an input port to an output port, where the
 earlier netlist had paths to `issue_valid` and to every bit of
@@ -310,8 +313,8 @@ earlier netlist had paths to `issue_valid` and to every bit of
 whose first NAND2 takes 1.6 ns on an unbuffered fan-out. The worst path to an
 output port runs from a flop through the round-robin pick to
 `issue_spread[0]` (-755.5 ps), because the pick takes 1.9 ns of the 1,152 ps
-that the budget leaves inside the unit. `rft_dec` gives the same cells and
-slacks on 706dd33 as on ab5de81. The same OpenSTA check on its netlist finds
+that the budget leaves inside the unit. `rft_dec` and `rft_arb` give the
+same cells and slacks on 61d9ca3 as on ab5de81. The same OpenSTA check on its netlist finds
 paths from `m_axis_tready` to the decision counter increments `counts[3:0]`,
 the worst through 14 cells with -872.9 ps.
 
