@@ -20,6 +20,7 @@ RFT_CFG_rft_syst = '{instruments:256,levels:4,spreads:64,channels:4,legs:2,ratio
 
 # The per-unit value can be overridden from the environment, for example to size a run
 RFT_CFG ?= $(RFT_CFG_$(RFT_UNIT))
+RFT_FLOP_BITS ?= $(RFT_FLOP_BITS_$(RFT_UNIT))
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(RFT_UNIT)
@@ -36,6 +37,9 @@ export VERILOG_FILES = $(filter-out $(RFT_SKIPPED), \
 export SDC_FILE = $(RFT_ROOT)/syn/rft.sdc
 ifneq ($(strip $(RFT_CFG)),)
 export VERILOG_TOP_PARAMS = CFG $(RFT_CFG)
+endif
+ifneq ($(strip $(RFT_FLOP_BITS)),)
+export VERILOG_DEFINES = -D RFT_FLOP_BITS_MAX=$(RFT_FLOP_BITS)
 endif
 
 # Synthesis
@@ -62,6 +66,21 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 endif
 export PLACE_DENSITY ?= 0.60
+
+# Hold buffer allowance
+# An input that goes straight to a flop needs about 300 ps of hold delay, because the port's
+# minimum delay is taken against an ideal clock while the flops see the clock tree. rft_csr
+# registers over a thousand input bits, and its hold repair in clock tree synthesis stopped at
+# the default limit of 20 % of the instances in buffers (RSZ-0060, worst hold path still at
+# -107 ps), so such a unit gets a larger allowance. It bounds the repair only, every check
+# stays as it was.
+RFT_HOLD_BUFFERS_rft_csr = 50
+RFT_HOLD_BUFFERS ?= $(RFT_HOLD_BUFFERS_$(RFT_UNIT))
+ifneq ($(strip $(RFT_HOLD_BUFFERS)),)
+export RFT_HOLD_BUFFER_PERCENT = $(RFT_HOLD_BUFFERS)
+export PRE_CTS_TCL = $(RFT_ROOT)/syn/rft_hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(RFT_ROOT)/syn/rft_hold_buffers.tcl
+endif
 
 # Pins on two layers each way, 1 track apart, with the clock pin placed first on its own
 export IO_PLACER_H = M4 M6

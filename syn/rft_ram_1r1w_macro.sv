@@ -13,8 +13,14 @@ module rft_ram_1r1w #(
     output logic [ WIDTH-1:0] read_data
 );
 
-  // Arrays up to this size stay in flops, the limit of the flow's memory check
+  // Arrays up to this size stay in flops, by default the limit of the flow's memory check. A
+  // reduced layout can lower it with RFT_FLOP_BITS_MAX, because its shrunken arrays would
+  // otherwise fall into flops and outgrow the full-size unit.
+`ifdef RFT_FLOP_BITS_MAX
+  localparam int unsigned FLOP_BITS_MAX = `RFT_FLOP_BITS_MAX;
+`else
   localparam int unsigned FLOP_BITS_MAX = 4096;
+`endif
 
   // Macro shape
   localparam int unsigned MACRO_DEPTH = (DEPTH > 64) ? 128 : (DEPTH > 32) ? 64 : 32;
