@@ -55,7 +55,7 @@ synth:
 
 # Layout with OpenROAD-flow-scripts, unit by unit: placement with timing repair, or through routing
 PNR_UNITS       ?= rft_rx rft_arb rft_recov rft_dec rft_csr rft_book rft_syst
-PNR_ROUTE_UNITS ?= rft_rx rft_arb
+PNR_ROUTE_UNITS ?= rft_rx rft_arb rft_book rft_recov rft_syst rft_dec rft_csr
 
 pnr-place:
 	status=0; for unit in $(PNR_UNITS); do scripts/pnr.sh $$unit place || status=1; done; exit $$status
