@@ -18,6 +18,15 @@ RFT_CFG_rft_arb = '{instruments:256,levels:10,spreads:64,channels:2,legs:2,ratio
 # not routed on this machine.
 RFT_CFG_rft_syst = '{instruments:256,levels:4,spreads:64,channels:4,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:256,pool_depth:1024,window_depth:128,staging_depth:64,line_queue_depth:256,decision_queue_depth:16,tag_width:8,seq_width:32}
 
+# rft_recov at the counts of the reduced build: 16 instruments, 4 levels, a 64-entry journal, a
+# 128-entry pool, 32-entry windows and 16 staging entries. At these depths the staging, queue and
+# link RAMs fall under 4,096 bits, where at full size they are on macros, and as flops with their
+# read muxes they came to about 40,000 cells (70,740 in all at 32 instruments and 10 levels).
+# RFT_FLOP_BITS puts every array over 512 bits back on macros. The flow's synthesis gives 25,891
+# cells and 19 macros, against 84,784 cells at full size.
+RFT_CFG_rft_recov = '{instruments:16,levels:4,spreads:8,channels:4,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:64,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:16,tag_width:8,seq_width:32}
+RFT_FLOP_BITS_rft_recov = 512
+
 # The per-unit value can be overridden from the environment, for example to size a run
 RFT_CFG ?= $(RFT_CFG_$(RFT_UNIT))
 RFT_FLOP_BITS ?= $(RFT_FLOP_BITS_$(RFT_UNIT))
