@@ -12,11 +12,12 @@ RFT_UNIT ?= rft_rx
 # synthesis gives 32,595 cells. The earlier RTL gave 41,408 at full size.
 RFT_CFG_rft_arb = '{instruments:256,levels:10,spreads:64,channels:2,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:256,pool_depth:1024,window_depth:128,staging_depth:64,line_queue_depth:256,decision_queue_depth:16,tag_width:8,seq_width:32}
 
-# Four levels instead of ten for the array. The cells, the merge and the walks keep their
-# per-level logic, only their number shrinks. A plain Yosys synthesis of the unit at this size
-# still gives 33,658 flops, most of them ladder state passed from cell to cell, so the array is
-# not routed on this machine.
-RFT_CFG_rft_syst = '{instruments:256,levels:4,spreads:64,channels:4,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:256,pool_depth:1024,window_depth:128,staging_depth:64,line_queue_depth:256,decision_queue_depth:16,tag_width:8,seq_width:32}
+# rft_syst at the counts of the reduced build with two levels instead of four. The ladder state
+# passed from cell to cell grows with the square of the levels, and at four levels the unit still
+# gives 71,637 cells, 27,903 of them flops. Two levels keep the head cell, a cell behind it, the
+# merge and every walk. The flow's synthesis gives 28,752 cells and no macros, against 338,416
+# cells at full size.
+RFT_CFG_rft_syst = '{instruments:16,levels:2,spreads:8,channels:4,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:64,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:16,tag_width:8,seq_width:32}
 
 # rft_recov at the counts of the reduced build: 16 instruments, 4 levels, a 64-entry journal, a
 # 128-entry pool, 32-entry windows and 16 staging entries. At these depths the staging, queue and
