@@ -82,9 +82,11 @@ export PLACE_DENSITY ?= 0.60
 # minimum delay is taken against an ideal clock while the flops see the clock tree. rft_csr
 # registers over a thousand input bits, and its hold repair in clock tree synthesis stopped at
 # the default limit of 20 % of the instances in buffers (RSZ-0060, worst hold path still at
-# -107 ps), so such a unit gets a larger allowance. It bounds the repair only, every check
-# stays as it was.
+# -107 ps), so it and the other units that register over a thousand input bits get a larger
+# allowance. It bounds the repair only, every check stays as it was.
 RFT_HOLD_BUFFERS_rft_csr = 50
+RFT_HOLD_BUFFERS_rft_syst = 50
+RFT_HOLD_BUFFERS_rft_dec = 50
 RFT_HOLD_BUFFERS ?= $(RFT_HOLD_BUFFERS_$(RFT_UNIT))
 ifneq ($(strip $(RFT_HOLD_BUFFERS)),)
 export RFT_HOLD_BUFFER_PERCENT = $(RFT_HOLD_BUFFERS)
