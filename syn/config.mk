@@ -28,6 +28,15 @@ RFT_CFG_rft_syst = '{instruments:16,levels:2,spreads:8,channels:4,legs:2,ratio_b
 RFT_CFG_rft_recov = '{instruments:16,levels:4,spreads:8,channels:4,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:64,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:16,tag_width:8,seq_width:32}
 RFT_FLOP_BITS_rft_recov = 512
 
+# rft_dec at the counts of the reduced build with 4 spreads and an 8-entry decision queue. Its
+# ladder RAMs fall under 4,096 bits at these depths and turned into flops (140,436 cells at 64
+# instruments, 4 levels and 8 spreads), so every array over 512 bits goes on macros here. The
+# reduced counts then still give 34,585 cells, most of them in the decision queue, the threshold
+# table and the row state of each spread. The flow's synthesis gives 24,106 cells and 53 macros,
+# against 122,757 cells at full size.
+RFT_CFG_rft_dec = '{instruments:16,levels:4,spreads:4,channels:4,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:64,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:8,tag_width:8,seq_width:32}
+RFT_FLOP_BITS_rft_dec = 512
+
 # The per-unit value can be overridden from the environment, for example to size a run
 RFT_CFG ?= $(RFT_CFG_$(RFT_UNIT))
 RFT_FLOP_BITS ?= $(RFT_FLOP_BITS_$(RFT_UNIT))
