@@ -29,6 +29,14 @@ if ! flow_make synth; then
   exit 1
 fi
 
+# A unit past this size does not fit the machine's memory in detailed routing, so it must have a
+# reduced configuration in syn/config.mk before its layout runs
+cells=$(awk '/ cells$/ {print $1; exit}' "$work/reports/asap7/$unit/base/synth_stat.txt")
+if [ -z "$cells" ] || [ "$cells" -gt 40000 ]; then
+  echo "$unit has ${cells:-an unknown number of} cells after synthesis, limit 40000; see syn/config.mk" >&2
+  exit 1
+fi
+
 # Die size
 # The die is sized for the pins as well as for the cells, because some units have over a
 # thousand ports. Pins go 1 track apart on two layers each way.
