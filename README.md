@@ -317,30 +317,140 @@ Layout, `make pnr` (OpenROAD-flow-scripts on ASAP7 through routing, 2.56 ns,
 setup and hold at WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C) after
 routing with extracted parasitics). The flow runs unit by unit, because the
 block is far over 40,000 cells, and a unit past about 40,000 cells runs at a
-reduced configuration that keeps every kind of path (`syn/config.mk` gives
-each with its reason). The figures below come from `scripts/pnr.sh UNIT
-finish` on the RTL of commit 2dffe25, one unit at a time on four cores.
+reduced configuration in which only counts and depths shrink (`syn/config.mk`
+gives each with its reason). `make pnr` calls `scripts/pnr.sh UNIT finish`
+for all seven units. Each run below is that script on its own clean clone at
+the commit named, on two cores (`NUM_CORES=2`), except `rft_rx`, which ran on
+four. Cells are counted after routing without tap and filler cells, the time
+covers the whole script, and the peak memory is the largest resident set of
+one flow step (`/usr/bin/time -v`).
 
-| unit | configuration | cells | macros | setup WC / BC (ps) | hold WC / BC (ps) | unrouted nets | route DRC |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| rft_rx | full size | 13,551 | 0 | +163.4 / +717.5 | +86.5 / +11.9 | 0 | 0 |
-| rft_csr | full size | 19,490 | 0 | -496.9 / -368.4 | -19.3 / -73.6 | 0 | 0 |
+| unit | configuration | commit | cells | macros | setup WC / BC (ps) | hold WC / BC (ps) | unrouted nets | route DRC | time (min) | peak memory (GB) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| rft_rx | full size | 2dffe25 | 13,551 | 0 | +163.4 / +717.5 | +86.5 / +11.9 | 0 | 0 | 40 | 7.0 |
+| rft_csr | full size | 1675a2d | 19,348 | 0 | +172.9 / +665.3 | +82.8 / +5.7 | 0 | 0 | 128 | 5.6 |
 
 The clock pin is placed on its own in the middle of the bottom edge, halfway
 between two M5 power stripes, and no other pin is placed within 2 um of it
 on that edge (`syn/rft_pins.tcl`). With data pins one track away, the router
 had left two M5 spacing violations between the clock pin and its neighbours.
-The `rft_rx` run took 40 minutes, with a peak of 7.0 GB in detailed routing.
-Its worst setup path runs from the control input `ctrl[266]` to the frame end
-register, through 12 logic cells.
+The worst setup path of `rft_rx` runs from the control input `ctrl[266]` to
+the frame end register, through 12 logic cells.
 
-`rft_csr` routes with every net routed and no DRC violation in 39 minutes
-(peak 6.0 GB in detailed routing), but fails timing at 34 endpoints. Its worst setup path runs
-from `table_rsp_valid[0]` to `s_axil_bvalid` and its worst hold path from
-`table_rsp[79]` to `s_axil_rdata[15]`. Both are the combinational AXI4-Lite
-response path from the owners' table answer, which the RTL has since
-replaced with flops (the `make synth` table above). The registered `rft_csr`
-has not been laid out.
+Four units did not reach the end of the flow:
+
+| unit | configuration | commit | cells after synthesis | macros | stopped in | worst slack at the stop (ps) |
+| --- | --- | --- | --- | --- | --- | --- |
+| rft_arb | two channels | 2dffe25 | 32,595 | 12 | clock tree synthesis, after 33 minutes (DPL-0036) | setup -756.7 WC |
+| rft_csr, first attempt | full size | 3bd5a79 | 12,031 | 0 | clock tree synthesis, after 5 minutes (RSZ-0060) | hold -107.2 |
+| rft_recov | reduced build | f7dbc26 | 25,891 | 19 | clock tree synthesis, stopped by hand after 52 minutes | setup -748.1 WC |
+| rft_syst | reduced build, 2 levels | 6a2085d | 28,752 | 0 | global routing, stopped by hand after @SYST_MIN@ minutes | setup -736.5 WC, hold -304.8 |
+
+`rft_dec` (24,106 cells and 53 macros after synthesis, commit b44ab18) was
+not laid out, because the two layout runs allowed at a time were taken by the
+others until the time ran out. `rft_book` has no configuration under 40,000
+cells, so `scripts/pnr.sh` stops it after synthesis.
+
+### Reduced configurations
+
+The layout's RAM wrapper (`syn/rft_ram_1r1w_macro.sv`) keeps an array of up
+to 4,096 bits in flops and puts a larger one on register-file macros. At
+reduced depths most RAMs fall under that limit, and the flow then builds
+them from flops and read muxes at about five cells a bit. `rft_recov` at 32
+instruments and 10 levels came to 70,740 cells that way, about 40,000 of
+them in its staging, queue and link RAMs, which are on macros at full size.
+A reduced layout therefore lowers the limit to 512 bits (`RFT_FLOP_BITS` in
+`syn/config.mk`), so that the same arrays are on macros as at full size. The
+product RTL is not touched. The cell counts come from the flow's synthesis
+step alone (the first step of `scripts/pnr.sh`) on the RTL of 3bd5a79. The
+reduced build is `rtl/rft_reduced.f` (16 instruments, 4 levels, 8 spreads,
+a 64-entry journal, a 128-entry pool, 32-entry windows, 16 staging entries
+and 64-entry line queues), and every other count is that of the calendar
+build.
+
+| unit | configuration | flop limit (bits) | cells | macros |
+| --- | --- | --- | --- | --- |
+| rft_recov | full size | 4,096 | 84,784 | |
+| rft_recov | 32 instruments, 10 levels, the reduced build's depths | 4,096 | 70,740 | 10 |
+| rft_recov | reduced build (chosen) | 512 | 25,891 | 19 |
+| rft_book | full size | 4,096 | 210,079 | |
+| rft_book | reduced build (chosen) | 512 | 92,720 | 65 |
+| rft_dec | full size | 4,096 | 122,757 | |
+| rft_dec | reduced build | 512 | 34,585 | 53 |
+| rft_dec | reduced build, 4 spreads, 8-entry decision queue (chosen) | 512 | 24,106 | 53 |
+| rft_syst | full size | 4,096 | 338,416 | 0 |
+| rft_syst | reduced build | 4,096 | 71,637 | 0 |
+| rft_syst | reduced build, 2 levels (chosen) | 4,096 | 28,752 | 0 |
+
+The full-size counts are those of the earlier runs (`rft_book`, `rft_dec`
+and `rft_syst` from `make synth`). `rft_syst` has no RAM, and its ladder
+state, which each cell passes on to the next, grows with the square of the
+levels, so only two levels bring it near the aim. Two levels still keep the
+head cell, a cell behind it, the merge and every walk. In `rft_dec` the
+decision queue, the threshold table and the row state of each spread make up
+most of the cells once the ladder RAMs are on macros. `rft_book` has no
+configuration under 40,000 cells yet. The largest part of it is the
+journal's entry count per line and tag, 512 counters whose number the 8-bit
+frame tags fix, and most of the rest are the SECDED decoders of the master
+and the mirror copies, one per level and side. The configurations marked
+chosen are those in `syn/config.mk`.
+
+### Hold repair
+
+An input that goes straight to a flop or a macro pin needs about 300 ps of
+hold delay, because the port's minimum delay (-64 ps) is taken against an
+ideal clock while the flops see 169 ps to 332 ps of clock tree. The first
+`rft_csr` attempt stopped in clock tree synthesis when hold repair reached
+its default limit of 20 % of the instances in buffers (RSZ-0060). 1,291 of
+its 2,026 flops failed hold, and after 3,259 buffers the worst path, from
+`increment` input bits to their flops, still had -107.2 ps. `syn/config.mk`
+now gives `rft_csr`, `rft_syst` and `rft_dec`, which register over a
+thousand input bits each, an allowance of 50 % (`syn/rft_hold_buffers.tcl`).
+This bounds the repair only and changes no check.
+
+The second `rft_csr` attempt, on 1675a2d with the larger allowance, placed
+3,572 hold buffers in clock tree synthesis and left the worst hold path at
+-25.1 ps (`increment[35]`), with no setup violation. It then routed with every
+net routed, no DRC violation and no negative slack (the table above). Its
+worst setup path runs from `s_axil_awaddr[14]` through 7 logic cells to the
+register of the table target, and its worst hold path at BC from the
+`recov_counts` input to its `increment` flop. The run took 128 minutes, about
+100 of them in detailed routing, because it shared its two cores with the
+`rft_recov` and `rft_syst` layouts and with synthesis runs for most of that
+time.
+
+`rft_syst` ran on the RTL of 3bd5a79, because no change of `rtl/syst` had
+reached the integration branch when its layout started, so it still has the
+combinational path from `rollback_active` to `issue_valid` and
+`issue_spread`. After clock tree synthesis this path failed setup at 4
+endpoints, worst -736.5 ps at `issue_spread[2]`, and hold at -304.8 ps from
+`rollback_active` to its own flop in the scheduler (`u_sched.rollback_q`).
+Hold repair left that path alone, since delay on the input would make the
+failing setup path worse. 3,169 endpoints failed hold before the repair, which added 12.7 %
+of area in buffers and left a total negative hold slack of 120.8 ns. The run
+was stopped in global routing to keep to the end of the time available, so
+it has no routed figures.
+
+`rft_recov` was stopped by hand in the timing repair of clock tree
+synthesis, so that `rft_syst` could start within the two layouts allowed at
+a time. Setup repair had run for 26 minutes with the worst slack unchanged at
+-748.1 ps (`drain_next[1]`) and 1,063 failing endpoints. A timing run of its
+placement, with placement parasitics and an ideal clock, gives these worst
+paths:
+
+| path | logic cells | check | slack (ps) |
+| --- | --- | --- | --- |
+| `channel_state[261]` to the write mask of a window RAM macro | 21 | setup WC | -1,207.4 |
+| `channel_state[229]` to `drain_next[1]` | 7 | setup BC | -550.9 |
+| `pool_push[125]` to the write data of the pool RAM macro | 0 | hold BC | -95.4 |
+
+`drain_next` is combinational from the arbiter's `channel_state` (the
+expected sequence plus one, looked up in the window's slot map), so it runs
+from an input port to an output port and fails even at BC. The window's
+insert path compares each message with its channel's expected sequence
+before it writes the window RAM. Both need a register, which changes the
+timing of the drain handshake between `rft_recov` and `rft_arb` and is left
+to the RTL.
 
 `rft_arb` at two channels (32,595 cells and 12 macros after synthesis, die
 138 um) stopped in clock tree synthesis after 33 minutes, so it has no routed
@@ -358,20 +468,9 @@ The first two are combinational paths from an input port to an output port.
 The port budget of `syn/rft.sdc` leaves such a path no time at all (1,408 ps
 outside on each side of a 2,560 ps period), so they can only be met by a
 register on one side, which changes the arbiter's latency and is left to
-the RTL. Inputs that go straight to a flop need about 300 ps of hold delay,
-because the port's minimum delay (-64 ps) is taken against an ideal clock
-while the flops see 169 ps to 332 ps of clock tree. Hold repair added 15.8 %
-of area in buffers, 3,852 endpoints failed hold before it and 188 after, and
-detailed placement could not legalize 256 of the new buffers (DPL-0036),
-which stopped the run.
-
-`rft_dec` gives 122,757 cells at full size. With 4 levels and 16 spreads it
-still has 64,145, and with 64 instruments, 4 levels and 8 spreads 140,436,
-because its RAMs then fall under 4,096 bits and move into flops. No
-configuration under 40,000 cells has been found, so it was not laid out.
-`rft_recov`, `rft_book` and `rft_syst` were not run, for lack of time. The
-flow's synthesis of `rft_recov` at full size was stopped after 40 minutes
-without a cell count.
+the RTL. Hold repair added 15.8 % of area in buffers, 3,852 endpoints failed
+hold before it and 188 after, and detailed placement could not legalize 256
+of the new buffers (DPL-0036), which stopped the run.
 
 The whole-block netlist, `make netlist`, is synthesized by the flow's own
 synthesis step at 16 instruments, 4 levels, 8 spreads, a 64-entry journal, a
@@ -399,37 +498,41 @@ been found.
 
 Each line is a missing feature, a missed target or a known weakness, with its
 reason. Release 1.0 is not made, because the list below still has a missed
-timing target, a layout that passes on one unit only, a netlist test that has
+timing target, a layout that passes on two units only, a netlist test that has
 not run its top-level test and one that fails. None of the items below corrupts a book or loses a
 decision within the specification's bounds, and none hangs the block.
 
 - Timing closure is not shown. This was the second attempt, so the miss is
-  listed with its best figures. `make pnr` now routes `rft_rx` with every net
-  routed, no router DRC violation and no negative setup or hold slack at WC
-  and BC, but `make pnr` still fails, because `rft_arb` at two channels stops
-  in clock tree synthesis (the layout table and its notes above). Under the
-  port budget of `syn/rft.sdc` a combinational path from an input port to an
-  output port cannot be met. `rft_arb` has such paths (`journal_wait`,
-  `redo_ready`), and so has `rft_syst` from `rollback_active` to
-  `issue_valid` and `issue_spread`. `rft_dec` uses `issue_valid` only in
-  assertions and takes `issue_spread` straight into a flop, so the pick
-  could be made without `rollback_active` and the rest registered, but this
-  has not been done. The `rft_csr` layout, which routes cleanly but fails
-  setup by 496.9 ps and hold by 73.6 ps, was run on the RTL before its
-  AXI4-Lite outputs were registered, and the registered `rft_csr` has not
-  been laid out. Inputs of `rft_arb` that go straight to a flop need about
-  300 ps of hold delay against the clock tree, which hold repair could not
-  place. `rft_dec` has no configuration under 40,000 cells, and `rft_recov`,
-  `rft_book` and `rft_syst` have not been laid out since the tables moved
-  into the units. `syn/config.mk` still names the reduced configuration of
-  `rft_syst` from the earlier RTL. The whole block has not been synthesized
-  at full size (its units add up to about 800,000 cells, counting the three `rft_rx`). Before
-  placement (`make synth`) every unit misses. `rft_dec` misses by 59.0 ns
-  and `rft_book` by 49.3 ns, each on the unbuffered bank write enable of a
-  RAM, `rft_recov` by 11.1 ns at the write enable of a pool link RAM, and
-  `rft_arb` by 1.9 ns from `cls_ready` to the write enable of the line A
-  queue RAM. The compare, take and expiry chain of `rft_arb` is still deep
-  logic.
+  listed with its best figures. `make pnr` now runs all seven units.
+  `rft_rx` and `rft_csr` pass with every net routed, no router DRC
+  violation and no negative setup or hold slack at WC and BC, but `make
+  pnr` still fails on the others (the layout tables and their notes above). `rft_arb` at two channels stops in clock tree synthesis. `rft_recov`
+  at the reduced build's counts was stopped in clock tree synthesis with
+  setup at -748.1 ps, on its combinational path from `channel_state` to
+  `drain_next` and on its window insert path (21 logic cells). `rft_syst`
+  at two levels, on the RTL that still has its path from `rollback_active`
+  to `issue_valid` and `issue_spread`, was stopped in global routing with
+  setup at -736.5 ps and hold at -304.8 ps on that input.
+  `rft_dec` has a configuration of 24,106 cells but has not been laid out,
+  and `rft_book` has no configuration under 40,000 cells (92,720 at the
+  reduced build's counts), so `scripts/pnr.sh` stops it after synthesis.
+  Under the port budget of `syn/rft.sdc` a combinational path from an input
+  port to an output port cannot be met. `rft_arb` has such paths
+  (`journal_wait`, `redo_ready`), `rft_recov` has one to `drain_next`, and
+  `rft_syst` has one from `rollback_active` to `issue_valid` and
+  `issue_spread`. `rft_dec` uses `issue_valid` only in assertions and takes
+  `issue_spread` straight into a flop, so the pick could be made without
+  `rollback_active` and the rest registered. Inputs that go straight to a
+  flop need about 300 ps of hold delay against the clock tree, which hold
+  repair could not place in `rft_arb` and cannot add in `rft_syst` on
+  `rollback_active` without breaking setup. The whole block has not been
+  synthesized at full size (its units add up to about 800,000 cells,
+  counting the three `rft_rx`). Before placement (`make synth`) every unit
+  misses. `rft_dec` misses by 59.0 ns and `rft_book` by 49.3 ns, each on the
+  unbuffered bank write enable of a RAM, `rft_recov` by 11.1 ns at the write
+  enable of a pool link RAM, and `rft_arb` by 1.9 ns from `cls_ready` to the
+  write enable of the line A queue RAM. The compare, take and expiry chain of
+  `rft_arb` is still deep logic.
 - The whole-block netlist (`make netlist`) has passed its synthesis and its
   reset check from unknown values, but not the `startup` test, so `make
   netlist` fails. The Verilator build of the testbench around the
