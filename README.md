@@ -344,7 +344,7 @@ Four units did not reach the end of the flow:
 | rft_arb | two channels | 2dffe25 | 32,595 | 12 | clock tree synthesis, after 33 minutes (DPL-0036) | setup -756.7 WC |
 | rft_csr, first attempt | full size | 3bd5a79 | 12,031 | 0 | clock tree synthesis, after 5 minutes (RSZ-0060) | hold -107.2 |
 | rft_recov | reduced build | f7dbc26 | 25,891 | 19 | clock tree synthesis, stopped by hand after 52 minutes | setup -748.1 WC |
-| rft_syst | reduced build, 2 levels | 6a2085d | 28,752 | 0 | global routing, stopped by hand after @SYST_MIN@ minutes | setup -736.5 WC, hold -304.8 |
+| rft_syst | reduced build, 2 levels | 6a2085d | 28,752 | 0 | global routing, stopped by hand after 52 minutes | setup -736.5 WC, hold -304.8 |
 
 `rft_dec` (24,106 cells and 53 macros after synthesis, commit b44ab18) was
 not laid out, because the two layout runs allowed at a time were taken by the
