@@ -12,14 +12,42 @@ RFT_UNIT ?= rft_rx
 # synthesis gives 32,595 cells. The earlier RTL gave 41,408 at full size.
 RFT_CFG_rft_arb = '{instruments:256,levels:10,spreads:64,channels:2,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:256,pool_depth:1024,window_depth:128,staging_depth:64,line_queue_depth:256,decision_queue_depth:16,tag_width:8,seq_width:32}
 
-# Four levels instead of ten for the array. The cells, the merge and the walks keep their
-# per-level logic, only their number shrinks. A plain Yosys synthesis of the unit at this size
-# still gives 33,658 flops, most of them ladder state passed from cell to cell, so the array is
-# not routed on this machine.
-RFT_CFG_rft_syst = '{instruments:256,levels:4,spreads:64,channels:4,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:256,pool_depth:1024,window_depth:128,staging_depth:64,line_queue_depth:256,decision_queue_depth:16,tag_width:8,seq_width:32}
+# rft_syst at the counts of the reduced build with two levels instead of four. The ladder state
+# passed from cell to cell grows with the square of the levels, and at four levels the unit still
+# gives 71,637 cells, 27,903 of them flops. Two levels keep the head cell, a cell behind it, the
+# merge and every walk. The flow's synthesis gives 28,752 cells and no macros, against 338,416
+# cells at full size.
+RFT_CFG_rft_syst = '{instruments:16,levels:2,spreads:8,channels:4,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:64,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:16,tag_width:8,seq_width:32}
+
+# rft_recov at the counts of the reduced build: 16 instruments, 4 levels, a 64-entry journal, a
+# 128-entry pool, 32-entry windows and 16 staging entries. At these depths the staging, queue and
+# link RAMs fall under 4,096 bits, where at full size they are on macros, and as flops with their
+# read muxes they came to about 40,000 cells (70,740 in all at 32 instruments and 10 levels).
+# RFT_FLOP_BITS puts every array over 512 bits back on macros. The flow's synthesis gives 25,891
+# cells and 19 macros, against 84,784 cells at full size.
+RFT_CFG_rft_recov = '{instruments:16,levels:4,spreads:8,channels:4,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:64,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:16,tag_width:8,seq_width:32}
+RFT_FLOP_BITS_rft_recov = 512
+
+# rft_dec at the counts of the reduced build with 4 spreads and an 8-entry decision queue. Its
+# ladder RAMs fall under 4,096 bits at these depths and turned into flops (140,436 cells at 64
+# instruments, 4 levels and 8 spreads), so every array over 512 bits goes on macros here. The
+# reduced counts then still give 34,585 cells, most of them in the decision queue, the threshold
+# table and the row state of each spread. The flow's synthesis gives 24,106 cells and 53 macros,
+# against 122,757 cells at full size.
+RFT_CFG_rft_dec = '{instruments:16,levels:4,spreads:4,channels:4,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:64,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:8,tag_width:8,seq_width:32}
+RFT_FLOP_BITS_rft_dec = 512
+
+# rft_book at the counts of the reduced build is still far over the limit. The flow's synthesis
+# gives 92,720 cells and 65 macros, against 210,079 cells at full size, so the unit stops after
+# synthesis. The largest part is the journal's entry count per line and tag, 512 counters whose
+# number the 8-bit frame tags fix, and most of the rest are the SECDED decoders of the master and
+# the mirror copies, one per level and side.
+RFT_CFG_rft_book = '{instruments:16,levels:4,spreads:8,channels:4,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:64,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:16,tag_width:8,seq_width:32}
+RFT_FLOP_BITS_rft_book = 512
 
 # The per-unit value can be overridden from the environment, for example to size a run
 RFT_CFG ?= $(RFT_CFG_$(RFT_UNIT))
+RFT_FLOP_BITS ?= $(RFT_FLOP_BITS_$(RFT_UNIT))
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(RFT_UNIT)
@@ -36,6 +64,9 @@ export VERILOG_FILES = $(filter-out $(RFT_SKIPPED), \
 export SDC_FILE = $(RFT_ROOT)/syn/rft.sdc
 ifneq ($(strip $(RFT_CFG)),)
 export VERILOG_TOP_PARAMS = CFG $(RFT_CFG)
+endif
+ifneq ($(strip $(RFT_FLOP_BITS)),)
+export VERILOG_DEFINES = -D RFT_FLOP_BITS_MAX=$(RFT_FLOP_BITS)
 endif
 
 # Synthesis
@@ -62,6 +93,23 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 endif
 export PLACE_DENSITY ?= 0.60
+
+# Hold buffer allowance
+# An input that goes straight to a flop needs about 300 ps of hold delay, because the port's
+# minimum delay is taken against an ideal clock while the flops see the clock tree. rft_csr
+# registers over a thousand input bits, and its hold repair in clock tree synthesis stopped at
+# the default limit of 20 % of the instances in buffers (RSZ-0060, worst hold path still at
+# -107 ps), so it and the other units that register over a thousand input bits get a larger
+# allowance. It bounds the repair only, every check stays as it was.
+RFT_HOLD_BUFFERS_rft_csr = 50
+RFT_HOLD_BUFFERS_rft_syst = 50
+RFT_HOLD_BUFFERS_rft_dec = 50
+RFT_HOLD_BUFFERS ?= $(RFT_HOLD_BUFFERS_$(RFT_UNIT))
+ifneq ($(strip $(RFT_HOLD_BUFFERS)),)
+export RFT_HOLD_BUFFER_PERCENT = $(RFT_HOLD_BUFFERS)
+export PRE_CTS_TCL = $(RFT_ROOT)/syn/rft_hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(RFT_ROOT)/syn/rft_hold_buffers.tcl
+endif
 
 # Pins on two layers each way, 1 track apart, with the clock pin placed first on its own
 export IO_PLACER_H = M4 M6
