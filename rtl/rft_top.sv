@@ -222,7 +222,7 @@ module rft_top
   logic               [           SLOTS-1:0][RFT_INST_W-1:0] mirror_instrument;
   mirror_rsp_t        [           SLOTS-1:0]                 mirror_rsp;
   logic                                                      issue_valid_q;
-  logic               [    RFT_SPREAD_W-1:0]                 issue_spread;
+  logic               [    RFT_SPREAD_W-1:0]                 issue_spread_q;
   logic                                                      head_valid;
   rft_head_t                                                 head;
   logic                                                      tail_valid;
@@ -556,7 +556,7 @@ module rft_top
       .mirror_instrument(mirror_instrument),
       .mirror_rsp(mirror_rsp),
       .issue_valid_q(issue_valid_q),
-      .issue_spread(issue_spread),
+      .issue_spread_q(issue_spread_q),
       .head_valid(head_valid),
       .head(head),
       .tail_valid(tail_valid),
@@ -590,7 +590,7 @@ module rft_top
       .b_end_valid(line_b_end_valid),
       .b_end(line_b_end),
       .issue_valid_q(issue_valid_q),
-      .issue_spread(issue_spread),
+      .issue_spread_q(issue_spread_q),
       .head_valid(head_valid),
       .head(head),
       .tail_valid(tail_valid),

@@ -62,7 +62,7 @@ module rft_syst_stale_formal
   logic             [       SLOTS-1:0]                 mirror_read;
   logic             [       SLOTS-1:0][RFT_INST_W-1:0] mirror_instrument;
   logic                                                issue_valid_q;
-  logic             [RFT_SPREAD_W-1:0]                 issue_spread;
+  logic             [RFT_SPREAD_W-1:0]                 issue_spread_q;
   logic                                                head_valid;
   rft_head_t                                           head;
   logic                                                tail_valid;
@@ -105,7 +105,7 @@ module rft_syst_stale_formal
       .mirror_instrument(mirror_instrument),
       .mirror_rsp(mirror_rsp),
       .issue_valid_q(issue_valid_q),
-      .issue_spread(issue_spread),
+      .issue_spread_q(issue_spread_q),
       .head_valid(head_valid),
       .head(head),
       .tail_valid(tail_valid),
@@ -122,7 +122,7 @@ module rft_syst_stale_formal
       .spreads(u_syst.spreads),
       .stale(stale),
       .issue_valid(u_syst.issue_valid),
-      .issue_spread(issue_spread),
+      .issue_spread(u_syst.issue_spread),
       .tail_valid(tail_valid),
       .tail_definition(tail.definition),
       .tail_ladder_valid(tail.ladder_valid)

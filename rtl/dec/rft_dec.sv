@@ -52,12 +52,12 @@ module rft_dec
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Array
-    // The issue pulse comes a cycle after the issue and is only compared with the head in an
+    // The issue arrives a cycle late, and its pulse is only compared with the head in an
     // assertion
     /* verilator lint_off UNUSEDSIGNAL */
     input logic                         issue_valid_q,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic      [RFT_SPREAD_W-1:0] issue_spread,
+    input logic      [RFT_SPREAD_W-1:0] issue_spread_q,
     input logic                         head_valid,
     input rft_head_t                    head,
     input logic                         tail_valid,
@@ -207,7 +207,7 @@ module rft_dec
       .table_req(table_req),
       .table_rsp_valid(table_rsp_valid),
       .table_rsp(table_rsp),
-      .issue_spread(issue_spread),
+      .issue_spread_q(issue_spread_q),
       .threshold(fetch_threshold)
   );
 
@@ -492,7 +492,7 @@ module rft_dec
       .clk(clk),
       .rst_n(rst_n),
       .stale(stale),
-      .issue_spread(issue_spread),
+      .issue_spread_q(issue_spread_q),
       .tail_valid(tail_valid),
       .tail(tail),
       .ladder_req_valid(ladder_req_valid),
@@ -618,23 +618,23 @@ module rft_dec
         m_axis_tvalid && (out_beat == RFT_BEAT_RETRACT) && (m_axis_tdata[61] == RFT_LINE_B)
     ) || (m_axis_tvalid && (out_beat == RFT_BEAT_RETRACT) && (m_axis_tdata[61] == RFT_LINE_B));
   endproperty
-  // Fetched thresholds belong to the head's job. The pulse arrives registered, so its history
-  // is a stage shorter than the spread's.
+  // Fetched thresholds belong to the head's job. The issue arrives registered, so both
+  // histories are a stage shorter than the distance from issue to head.
   logic [ISSUE_TO_HEAD-2:0]                   issue_history;
-  logic [ISSUE_TO_HEAD-1:0][RFT_SPREAD_W-1:0] issue_spread_history;
+  logic [ISSUE_TO_HEAD-2:0][RFT_SPREAD_W-1:0] issue_spread_history;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_history <= '0;
       issue_spread_history <= '0;
     end else begin
       issue_history <= {issue_history[ISSUE_TO_HEAD-3:0], issue_valid_q};
-      issue_spread_history <= {issue_spread_history[ISSUE_TO_HEAD-2:0], issue_spread};
+      issue_spread_history <= {issue_spread_history[ISSUE_TO_HEAD-3:0], issue_spread_q};
     end
   end
   property threshold_aligned;
     @(posedge clk) disable iff (!rst_n)
         head_valid |-> issue_history[ISSUE_TO_HEAD-2] &&
-        (issue_spread_history[ISSUE_TO_HEAD-1] == head.spread);
+        (issue_spread_history[ISSUE_TO_HEAD-2] == head.spread);
   endproperty
   property beat_known;
     @(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> (out_beat != rft_beat_e'(2'd0));

@@ -31,8 +31,8 @@ module rft_dec_result
 
     input logic [CFG.instruments-1:0] stale,
 
-    // Issued job and array tail
-    input logic  [RFT_SPREAD_W-1:0] issue_spread,
+    // Issued spread a cycle after its issue, and the array tail
+    input logic  [RFT_SPREAD_W-1:0] issue_spread_q,
     input logic                     tail_valid,
     input tail_t                    tail,
 
@@ -64,7 +64,7 @@ module rft_dec_result
   localparam int unsigned GROUP = 8;
   localparam int unsigned GROUPS = (SPREADS + GROUP - 1) / GROUP;
   localparam int unsigned PICK_W = rft_clog2(GROUPS * GROUP);
-  localparam int unsigned TAIL_SPREAD_DELAY = rft_issue_to_tail(CFG) - 1;
+  localparam int unsigned TAIL_SPREAD_DELAY = rft_issue_to_tail(CFG) - 2;
 
   typedef logic [1:0][RFT_LEGS_MAX-1:0][RFT_PRICE_W-1:0] leg_prices_t;
 
@@ -143,7 +143,7 @@ module rft_dec_result
   // Tail row select. The issued spread is carried to the cycle before the tail and
   // decoded there, so the row enables do not wait for the tail's spread to arrive.
   always_ff @(posedge clk) begin
-    tail_spread[0] <= issue_spread;
+    tail_spread[0] <= issue_spread_q;
     for (int unsigned d = 1; d < TAIL_SPREAD_DELAY; d++) tail_spread[d] <= tail_spread[d-1];
     for (int unsigned s = 0; s < SPREADS; s++) begin
       tail_select[s] <= (32'(tail_spread[TAIL_SPREAD_DELAY-1]) == s);

@@ -20,17 +20,20 @@ module rft_dec_thresholds
     output logic       table_rsp_valid,
     output table_rsp_t table_rsp,
 
-    // Both directions of the issued spread, registered in the cycle its job reaches the head
-    input  logic           [RFT_SPREAD_W-1:0] issue_spread,
+    // Issued spread a cycle after its issue, and both its directions registered in the cycle
+    // its job reaches the head
+    input  logic           [RFT_SPREAD_W-1:0] issue_spread_q,
     output rft_threshold_t [             1:0] threshold
 );
 
   localparam int unsigned SPREADS = CFG.spreads;
-  localparam int unsigned SPREAD_DELAY = rft_issue_to_head(CFG) - 2;
+  localparam int unsigned SPREAD_DELAY = rft_issue_to_head(CFG) - 3;
   // Entries {spread, direction}
   localparam int unsigned ENTRIES = 2 * SPREADS;
   localparam int unsigned ENTRY_W = rft_clog2(ENTRIES);
-  localparam int unsigned WRITE_DELAY = SPREAD_DELAY + 1;
+  // The issue reaches this unit a cycle late, so the writes keep the full distance from issue
+  // to fetch while the spread line is a stage shorter
+  localparam int unsigned WRITE_DELAY = rft_issue_to_head(CFG) - 1;
 
   typedef logic [RFT_TABLE_WORD_W-1:0] table_word_t;
 
@@ -153,7 +156,7 @@ module rft_dec_thresholds
   // one-hot a cycle later and selects the thresholds into a register, so the 64-way select
   // never meets the compares and no select net drives every entry.
   always_ff @(posedge clk) begin
-    fetch_spread[0] <= issue_spread;
+    fetch_spread[0] <= issue_spread_q;
     for (int unsigned d = 1; d < SPREAD_DELAY; d++) fetch_spread[d] <= fetch_spread[d-1];
     for (int unsigned s = 0; s < SPREADS; s++) begin
       fetch_select[s] <= (32'(fetch_spread[SPREAD_DELAY-1]) == s);
@@ -181,6 +184,11 @@ module rft_dec_thresholds
   endproperty
   assert property (table_answered);
   assert property (table_answer_asked);
+
+  initial begin
+    assert (SPREAD_DELAY >= 1)
+    else $error("rft_dec_thresholds needs at least four cycles from issue to head");
+  end
 `endif
 
 endmodule

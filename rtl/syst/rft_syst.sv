@@ -62,9 +62,9 @@ module rft_syst
     output logic        [SLOTS-1:0][RFT_INST_W-1:0] mirror_instrument,
     input  mirror_rsp_t [SLOTS-1:0]                 mirror_rsp,
 
-    // Issued job for rft_dec. The spread is in the issue cycle and the pulse a cycle later.
+    // Issued job for rft_dec, both a cycle after the issue
     output logic                    issue_valid_q,
-    output logic [RFT_SPREAD_W-1:0] issue_spread,
+    output logic [RFT_SPREAD_W-1:0] issue_spread_q,
 
     // Array head and tail
     output logic      head_valid,
@@ -110,6 +110,7 @@ module rft_syst
   logic              [    CFG.spreads-1:0]                                     redefined;
   logic                                                                        issue_valid;
   logic              [    CFG.spreads-1:0]                                     issue_onehot;
+  logic              [   RFT_SPREAD_W-1:0]                                     issue_spread;
 
   logic                                                                        job_valid;
   logic              [   RFT_SPREAD_W-1:0]                                     job_spread;
@@ -227,11 +228,15 @@ module rft_syst
       .counts(counts)
   );
 
-  // rft_dec reads the pulse only in an assertion
+  // Issue to rft_dec. The spread leaves from a flop because the round-robin pick behind it
+  // takes most of the cycle. It is loaded on every pick, issued or not, and rft_dec reads the
+  // pulse only in an assertion.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) issue_valid_q <= 1'b0;
     else issue_valid_q <= issue_valid;
   end
+
+  always_ff @(posedge clk) issue_spread_q <= issue_spread;
 
   rft_syst_fetch #(
       .CFG(CFG),

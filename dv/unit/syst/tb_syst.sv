@@ -54,6 +54,7 @@ module tb_syst;
   logic                                                       issue_valid;
   logic                                                       issue_valid_q;
   logic             [       RFT_SPREAD_W-1:0]                 issue_spread;
+  logic             [       RFT_SPREAD_W-1:0]                 issue_spread_q;
   logic                                                       head_valid;
   rft_head_t                                                  head;
   logic                                                       tail_valid;
@@ -86,7 +87,7 @@ module tb_syst;
       .mirror_instrument(mirror_instrument),
       .mirror_rsp(mirror_rsp),
       .issue_valid_q(issue_valid_q),
-      .issue_spread(issue_spread),
+      .issue_spread_q(issue_spread_q),
       .head_valid(head_valid),
       .head(head),
       .tail_valid(tail_valid),
@@ -94,8 +95,9 @@ module tb_syst;
       .counts(counts)
   );
 
-  // The job start is inside the unit, and only its registered copy leaves it
-  assign issue_valid = dut.issue_valid;
+  // The issue is inside the unit, and only its registered copy leaves it
+  assign issue_valid  = dut.issue_valid;
+  assign issue_spread = dut.issue_spread;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -232,7 +234,11 @@ module tb_syst;
   int unsigned                                                  responses;
 
   logic                                                         issue_before;
-  always @(posedge clk) issue_before <= rst_n && issue_valid;
+  logic                                       [RFT_SPREAD_W-1:0] spread_before;
+  always @(posedge clk) begin
+    issue_before  <= rst_n && issue_valid;
+    spread_before <= issue_spread;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -244,6 +250,9 @@ module tb_syst;
       if (issue_valid) issue_definitions.push_back(in_force(loaded[issue_spread]));
       if (issue_valid_q != issue_before) begin
         fail($sformatf("cycle %0d: issue_valid_q does not follow the issue", cycle));
+      end
+      if (issue_valid_q && (issue_spread_q != spread_before)) begin
+        fail($sformatf("cycle %0d: issue_spread_q does not follow the issue", cycle));
       end
       if (table_rsp_valid) begin
         if (!access_open) begin
