@@ -556,14 +556,19 @@ module rft_dec
   assign m_axis_tlast = 1'b1;
   assign out_transfer = m_axis_tvalid && m_axis_tready;
 
-  // Counters
-  always_comb begin
-    counts = '0;
-    counts.decision = made_count;
-    counts.decision_dropped = 2'(ordered_valid[0] && !admitted[0]) +
-        2'(ordered_valid[1] && !admitted[1]);
-    counts.retract = out_transfer && (out_beat == RFT_BEAT_RETRACT);
-    counts.notification = out_transfer && (out_beat == RFT_BEAT_NOTIFY);
+  // Counters. The transfers and the admission depend on m_axis_tready, so every count is
+  // registered here and the counters move a cycle after the event. The decisions made wait
+  // with them, so both counts of a candidate stage land in the same cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counts <= '0;
+    end else begin
+      counts.decision <= made_count;
+      counts.decision_dropped <= 2'(ordered_valid[0] && !admitted[0]) +
+          2'(ordered_valid[1] && !admitted[1]);
+      counts.retract <= out_transfer && (out_beat == RFT_BEAT_RETRACT);
+      counts.notification <= out_transfer && (out_beat == RFT_BEAT_NOTIFY);
+    end
   end
 
   // Stream handshake, queue bounds and retract latency
