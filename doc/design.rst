@@ -140,14 +140,21 @@ because the port budget of ``syn/rft.sdc`` leaves no time for a path that
 crosses a unit without a flop. The scheduler picks the next spread from its
 own flops (the ready bits, the last issued spread, the open events and the
 requeue set), and ``rollback_active`` only stops the job from starting and
-the ready bits and tags from taking the issue. ``issue_spread`` is therefore
-the pick, in the issue cycle, and during a rollback it can name a spread that
-does not issue. ``rft_dec`` takes it straight into the first flop of its
-threshold fetch and of its tail row select, which are read only by the head
-and the tail of a real job, so a pick without a job goes unused. The issue
-pulse leaves the unit a cycle late, as ``issue_valid_q``, and ``rft_dec``
-reads it only in the assertion ``threshold_aligned``, with a history one
-stage shorter than that of the spread.
+the ready bits and tags from taking the issue. The round-robin pick takes
+most of a cycle, so the issue leaves the unit registered, one cycle after the
+issue cycle, as ``issue_spread_q`` and ``issue_valid_q``. ``issue_spread_q``
+is loaded with every pick, so after a rollback cycle it can name a spread
+that did not issue. ``rft_dec`` takes it into its threshold fetch and its
+tail row select, which are read only by the head and the tail of a real job,
+so a pick without a job goes unused. Both delay lines, and the histories of
+the assertion ``threshold_aligned``, are one stage shorter than the distance
+from the issue, which keeps the head and tail cycles of the table above. The
+shortest is the spread line of the threshold fetch, with
+``rft_issue_to_head(CFG) - 3`` stages (four in the calendar and reduced
+builds, six in the ratio build). An initial assertion in
+``rft_dec_thresholds`` fails the simulation of a configuration in which it
+would be empty. The threshold write delay still counts from the issue cycle
+itself.
 
 The distances from a job's issue to its head and to its tail are the
 ``rft_pkg`` functions ``rft_issue_to_head`` and ``rft_issue_to_tail`` of the
@@ -545,8 +552,9 @@ both are high.
 
    * - signal
      - meaning
-   * - ``issue_spread``
-     - the spread picked in the issue cycle, meaningful only when a job issues
+   * - ``issue_spread_q``
+     - the spread picked in the cycle before, meaningful only when a job
+       issued in that cycle
    * - ``issue_valid_q``
      - a job issued in the cycle before (for assertions only)
    * - ``head_valid``, ``head``
@@ -565,18 +573,26 @@ Decision unit
 thresholds in the cycle the head arrives (cycle 12) and registers the
 candidates, unless ``ctrl.decisions_enable`` is low. The thresholds are
 already in a register by then. ``rft_syst`` hands the issued spread
-(``issue_spread``) to ``rft_dec``, which delays it to two
-cycles before the head, decodes it to a one-hot select and loads both
+(``issue_spread_q``, a cycle after the issue) to ``rft_dec``, which delays it
+to two cycles before the head, decodes it to a one-hot select and loads both
 thresholds of that spread in the cycle before the head. We do this because a
 64-way select indexed by ``head.spread`` in front of the compares was the
 slowest path of the unit. The assertion ``threshold_aligned`` checks that the
-head comes exactly ``rft_issue_to_head(CFG)`` cycles after its issue. In the next cycle the candidates are numbered,
-buy first, and checked against the bad tags. When the decision queue is empty
+head comes exactly ``rft_issue_to_head(CFG)`` cycles after its issue. In the
+next cycle the candidates are numbered, buy first, and checked against the
+bad tags. When the decision queue is empty
 and nothing of higher priority waits, the first live candidate goes straight
 into the output register, so the beat is on ``m_axis_dec`` in cycle 14. Every
 other live candidate goes into the 16-entry decision queue. Admission counts
 the live decisions in the queue and one waiting in the output register, and
 drops what does not fit.
+
+The transfer on ``m_axis_dec`` and the admission both depend on
+``m_axis_tready``, so ``rft_dec`` registers its ``counts`` to keep the input
+out of a path to an output. The decisions made are registered with the
+others, so every counter of the unit moves one cycle after its event and the
+made and dropped decisions of one candidate stage are counted in the same
+cycle.
 
 Threshold table
 ~~~~~~~~~~~~~~~
