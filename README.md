@@ -272,8 +272,8 @@ on the path.
 | rft_arb (61d9ca3) | 30,800 | -1,890.7 | `cls_ready` to the write enable of the line A queue RAM | -1,890.7 | 352 | 106 |
 | rft_book | 210,079 | -49,271.0 | `cls_valid` to the read enable of the ask RAM of book copy 0 | -7,517.0 | 1,481 | 1,302 |
 | rft_recov | 84,784 | -11,147.4 | `pool_push[111]` to the write enable of a pool link RAM | -11,147.4 | 663 | 1,008 |
-| rft_syst (61d9ca3) | 337,784 | -2,017.3 | `table_req[39]` to a flop | -2,017.3 | 1,719 | 654 |
-| rft_dec (61d9ca3) | 97,715 | -58,960.3 | `tail[5683]` to a flop | -58,960.3 | 784 | 383 |
+| rft_syst (84b6779) | 338,122 | -2,225.4 | `table_req[40]` to a flop | -2,225.4 | not recorded | not recorded |
+| rft_dec (84b6779) | 98,262 | -56,814.4 | `tail[5683]` to a flop | -56,814.4 | not recorded | not recorded |
 | rft_csr | 10,099 | -865.6 | `s_axil_awaddr[15]` to a flop | +387.4 | 246 | 22 |
 | rft_top, whole block | 797,590 | -57,618.4 | `ladder_rsp_ready` to a flop of `rft_dec` | -286.1 | 5,038 | 1,289 |
 
@@ -318,14 +318,20 @@ on 706dd33. OpenSTA's
 `report_checks -from [all_inputs] -to [all_outputs]` on the netlist of
 `make synth` finds no path from an input port to an output port, where the
 earlier netlist had paths to `issue_valid` and to every bit of
-`issue_spread`. The worst `rft_syst` path now starts at `table_req[39]`,
-whose first NAND2 takes 1.6 ns on an unbuffered fan-out. The worst path to an
-output port runs from a flop through the round-robin pick to
-`issue_spread[0]` (-755.5 ps), because the pick takes 1.9 ns of the 1,152 ps
-that the budget leaves inside the unit. `rft_dec` and `rft_arb` give the
-same cells and slacks on 61d9ca3 as on ab5de81. The same OpenSTA check on its netlist finds
-paths from `m_axis_tready` to the decision counter increments `counts[3:0]`,
-the worst through 14 cells with -872.9 ps.
+`issue_spread`. On 61d9ca3 the worst path to an output port of `rft_syst` still ran from a
+flop through the round-robin pick to `issue_spread[0]` (-755.5 ps), and
+`rft_dec` had paths from `m_axis_tready` to its counter increments
+`counts[3:0]` (-872.9 ps through 14 cells). On commit 84b6779 `rft_syst`
+sends the issued spread from a flop too (`issue_spread_q`), with the spread
+delay lines of `rft_dec` a stage shorter, and `rft_dec` registers its counter
+increments, so its counters move a cycle after their events. The `rft_syst`
+and `rft_dec` rows above were measured there, with
+`RFT_UNITS="rft_syst rft_dec" scripts/synth.sh` (peak memory and time were
+not recorded). The OpenSTA check finds no path from an input port to an
+output port in either netlist. The worst path to an output port now has
++1,025.7 ps in `rft_syst` (to `mirror_read[2]`) and +1,030.3 ps in `rft_dec`
+(to `m_axis_tdata[63]`), and the worst paths of both units start at inputs
+with unbuffered fan-outs (`table_req[40]` and `tail[5683]`).
 
 The whole block is timed after the units. `rft_top` is read with its
 hierarchy, every unit instance is replaced by a black box of the netlist that
@@ -623,16 +629,13 @@ decision within the specification's bounds, and none hangs the block.
   laid out, and `rft_book` has no configuration under 40,000 cells (92,720
   at the reduced build's counts), so `scripts/pnr.sh` stops it after
   synthesis. Under the port budget of `syn/rft.sdc` a combinational path
-  from an input port to an output port cannot be met. `rft_arb` and
-  `rft_syst` no longer have one, `rft_recov` has one from `channel_state`
-  to `drain_next`, and `rft_dec` has paths from `m_axis_tready` to its
-  counter outputs `counts[3:0]`. The path of `rft_syst` from a flop through
-  the round-robin pick to `issue_spread` misses the output budget by 755.5
-  ps before placement. Inputs that go straight to a flop need about 300 ps
+  from an input port to an output port cannot be met. `rft_arb`,
+  `rft_syst` and `rft_dec` no longer have one, and `rft_recov` has one from
+  `channel_state` to `drain_next`. Inputs that go straight to a flop need about 300 ps
   of hold delay against the clock tree, which hold repair could not place
   in `rft_arb`. The whole block is synthesized at full size only by linking
   the separately synthesized unit netlists (797,590 cells on ab5de81, before
-  the `rft_syst`, `rft_rx` and `rft_arb` changes), so nothing is optimized
+  the `rft_syst`, `rft_dec`, `rft_rx` and `rft_arb` changes), so nothing is optimized
   across a unit boundary. Its worst unit-crossing path, from `rft_syst` into
   `rft_dec`, misses by 57.6 ns on the unbuffered `tail_valid` net, and the
   paths between `rft_arb` and `rft_book` miss by 4.7 ns and 6.1 ns. Before
