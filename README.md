@@ -112,16 +112,23 @@ specification.
 
 | figure | target | calendar build | ratio build |
 | --- | --- | --- | --- |
-| first decision beat after the end-of-event message's last byte, array idle | 20 (24 ratio) cycles | 17 (mostly 14; 16 in `event_span` and `tag_reuse`, 17 in `ladder_race`) | 19 (mostly 16; 18 in `event_span` and `tag_reuse`, 19 in `ladder_race`) |
+| first decision beat after the end-of-event message's last byte, array idle | 20 (24 ratio) cycles | 18 (14 in most tests; 15 in `first_seq_high`, `seq_wrap`, `start_race` and the ECC tests; 16 in `event_span`, `inst_disable` and `ladder_race`; 18 in `tag_reuse`) | 20 (16 in most tests; 17 in `first_seq_high`, `inst_disable`, `seq_wrap` and `start_race`; 18 in `event_span` and `ladder_race`; 20 in `tag_reuse`) |
 | every decision of an event on a leg in three spreads, both sides firing (`fanout3`) | 20 (24 ratio) cycles | 19 | 21 |
-| recomputed ladder readable with its new version | 48 cycles | 37 | 39 |
-| retract beat after the bad frame's `tlast` beat, `tready` high | 4 cycles | 3 | 3 |
+| recomputed ladder readable with its new version | 48 cycles | 36 | 39 |
+| retract beat after the bad frame's `tlast` beat, `tready` high | 4 cycles | 3 (4 for the second of two bad ends in one cycle, `bad_end_pair`) | 3 (4 in `bad_end_pair`) |
 | retracts lost during 5,000 cycles of `tready` low with bad frames on both lines (`retract_stall`) | none | none | none |
-| instrument with 256 buffered incrementals valid after its snapshot's last message (`replay256`) | 600 cycles | 290 | 290 |
-| 64 snapshots back to back, four instruments with 256 buffered incrementals each (`snap64`) | 600 cycles, no frame dropped | 297, 517, 730, 926; none dropped | 297, 517, 730, 930; none dropped |
+| instrument with 256 buffered incrementals valid after its snapshot's last message (`replay256`) | 600 cycles | 285 | 290 |
+| 64 snapshots back to back, four instruments with 256 buffered incrementals each (`snap64`) | 600 cycles, no frame dropped | 298, 522, 731, 967; none dropped | 298, 531, 739, 988; none dropped |
 | input loss and coalesced jobs at line rate, three spreads per leg (`line_rate`, `ratio_line_rate`) | 0 and 0 | 0 and 0 | 0 and 0 |
 | 16 spreads on one leg at line rate (`fanout16`) | no loss, coalescing counted | 0 lost, 5,358 coalesced | 0 lost, 5,358 coalesced |
 | register table access answered after its last handshake (`table_order`, 4,738 accesses, and the other table tests under traffic) | 9 cycles | 7 | 7 |
+
+These figures come from the clean-clone run of commit 678f3fc below. The
+table before it gave 17 (19) as the worst first decision, with 16 (18) in
+`tag_reuse`, from an older commit. The same tests give 18 (20) in
+`tag_reuse` on 3bd5a79 as well, so the rise came before the timing changes
+of `rft_syst`, `rft_dec` and `rft_arb`, which keep every transfer at the
+block's ports in the same cycle. What raised it has not been traced.
 
 `reset_mid` used to report 23 cycles (28 in the ratio build) as its worst
 first decision. A cycle trace showed that these came from events before the
@@ -130,11 +137,11 @@ and that no republication was in the array. The test now starts its figures
 at the reset and enforces the bound on the events after it, which take 14
 cycles (16 in the ratio build).
 
-`make test` runs 474 tests and all pass, with
+`make test` runs 484 tests and all pass, with
 `dv/tests/cases/known_failures.txt` empty: the reference model's self-check
 (240), the register header check (5), the unit testbenches of `rft_book`
-(17) and `rft_syst` (51), and the top-level lists of the calendar build (78),
-the ratio build (78) and the reduced build (5). Each suite prints one line per test and a closing `N passed, N
+(17) and `rft_syst` (51), and the top-level lists of the calendar build (82),
+the ratio build (82) and the reduced build (7). Each suite prints one line per test and a closing `N passed, N
 failed` line. The decision scoreboard matches every live decision of the
 block to one decision of the reference model. A copy of the RTL whose
 `rft_dec` sends one decision twice fails `startup`, `book_ops`, `random`,
@@ -147,8 +154,8 @@ in `dv/tests/cases/coverage_exclusions`):
 
 | build | lines | branches | cover-point bins hit |
 | --- | --- | --- | --- |
-| calendar | 504 of 504 (100%) | 1,248 of 1,285 (97.1%) | 92 of 95 |
-| ratio | 520 of 520 (100%) | 1,266 of 1,311 (96.6%) | 88 of 91, 4 excluded |
+| calendar | 507 of 507 (100%) | 1,255 of 1,292 (97.1%) | 92 of 95 |
+| ratio | 523 of 523 (100%) | 1,273 of 1,318 (96.6%) | 88 of 91, 4 excluded |
 
 The target is 90% of lines and branches. The three bins not hit (line queue
 overflow on A and on B, and a snapshot frame dropped for lack of room) are
@@ -692,9 +699,9 @@ decision within the specification's bounds, and none hangs the block.
   calendar list only.
 - Replays run one at a time in the order of their snapshots, so an
   instrument whose replay waits behind others is valid later than 600 cycles
-  after its snapshot. In `snap64` the later three of four instruments with
-  256 buffered incrementals each were valid after 539, 772 and 961 cycles
-  (538, 771 and 960 in the ratio build).
+  after its snapshot. In `snap64` the last two of four instruments with
+  256 buffered incrementals each were valid after 731 and 967 cycles (739
+  and 988 in the ratio build).
 - When a snapshot and a channel's first good frame end within a few cycles
   of each other, the snapshot starts the channel only if its tlast comes at
   least m + 3 cycles before the frame's (m messages in the snapshot), where
