@@ -397,5 +397,6 @@ findings are below.
      - ``syn/rft.sdc`` gives each side of a unit-to-unit path half of the
        period less a 128 ps route reserve and a 128 ps skew reserve, and
        keeps half the skew reserve as minimum delay on each side.
-     - ``syn/rft.sdc``; no unit has been laid out against it yet (known
-       issues)
+     - ``syn/rft.sdc``; ``make pnr`` meets it in ``rft_rx`` and ``rft_csr``,
+       and no unit has a path from an input port to an output port after
+       ``make synth`` except ``rft_recov`` (known issues)
