@@ -397,6 +397,8 @@ findings are below.
      - ``syn/rft.sdc`` gives each side of a unit-to-unit path half of the
        period less a 128 ps route reserve and a 128 ps skew reserve, and
        keeps half the skew reserve as minimum delay on each side.
-     - ``syn/rft.sdc``; ``make pnr`` meets it in ``rft_rx`` and ``rft_csr``,
-       and no unit has a path from an input port to an output port after
-       ``make synth`` except ``rft_recov`` (known issues)
+     - ``syn/rft.sdc``; ``make pnr`` meets it in ``rft_rx`` and ``rft_csr``.
+       After ``make synth`` an OpenSTA check finds no path from an input port
+       to an output port in ``rft_arb``, ``rft_syst``, ``rft_dec`` and
+       ``rft_csr``. ``rft_recov`` has one, and ``rft_book`` and ``rft_rx``
+       were not checked (known issues)
