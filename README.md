@@ -637,8 +637,9 @@ decision within the specification's bounds, and none hangs the block.
   at the reduced build's counts), so `scripts/pnr.sh` stops it after
   synthesis. Under the port budget of `syn/rft.sdc` a combinational path
   from an input port to an output port cannot be met. `rft_arb`,
-  `rft_syst` and `rft_dec` no longer have one, and `rft_recov` has one from
-  `channel_state` to `drain_next`. Inputs that go straight to a flop need about 300 ps
+  `rft_syst` and `rft_dec` no longer have one, `rft_recov` has one from
+  `channel_state` to `drain_next`, and `rft_book` and `rft_rx` have not
+  been checked for them. Inputs that go straight to a flop need about 300 ps
   of hold delay against the clock tree, which hold repair could not place
   in `rft_arb`. The whole block is synthesized at full size only by linking
   the separately synthesized unit netlists (797,590 cells on ab5de81, before
