@@ -167,7 +167,7 @@ every core), each failing at its own time limit. The ratio-build walk and
 merge proofs are decided by k-induction with helper assertions at 16-bit leg
 prices, and the classifier with the undo journal is proved to apply every
 sequence exactly once and in order to a depth of 30 cycles. All 26 runs
-pass, in 566 s on eight cores in the clean-clone run below. The proofs and what they leave out are
+pass, in 508 s on eight cores in the clean-clone run of 678f3fc below. The proofs and what they leave out are
 described in `doc/verification.rst`. Murphi models, `make model` (outside
 CI): all four runs pass.
 
@@ -175,16 +175,13 @@ Mutation, `make mutants`: 30 deliberate test bugs, each applied to a copy of
 the RTL and run against its own test. The table started with 30 rows. Eight
 left it because later RTL changes removed their lines (among them m09 when
 `rft_book` was split and m30 when the read handshake of `rft_csr` took
-`ar_fire`), and eight were drawn anew (m31 to m38). In the clean-clone run below all 30 rows
-of the table at that commit (m30 in place of m38) were judged: 28 were
-killed, 11 of them through an assertion and 1 through the cycle watchdog,
-and m06 and m37 survived and are waived with their reasons
-(`doc/verification.rst` lists every row). After the instrument and threshold
-tables moved into their own modules, the seven rows in the changed files
-(m01, m02, m03, m14, m19, m25, m36) were run again and all were killed.
-Since then m30 has been reported as `line gone`, m33 (the other row in
-`rft_csr`) was killed again, and m38 in `rft_dec` is killed by
-`stress_long` with seed 12 through an assertion.
+`ar_fire`), and eight were drawn anew (m31 to m38). In the clean-clone run
+of 678f3fc below all 30 rows were judged on that RTL: 28 were killed, 11 of
+them through an assertion and 1 through the cycle watchdog, and m06 and m37
+survived and are waived with their reasons (`doc/verification.rst` lists
+every row). m38 in `rft_dec` did not die in `backpressure`, the first test
+named for it, and its row now names `stress_long` with seed 12, which kills
+it through an assertion.
 Two more faults were planted by hand on copies for the checks that came with
 the table move: a `rft_dec` that sends a wrong line tag fails the tag check
 of `startup`, `event_span`, `tag_reuse` and `bad_frame`, and a job that keeps
@@ -193,23 +190,26 @@ builds, which now runs to depth 20 because depth 16 ended before such a job
 reached the tail in the ratio build.
 
 `.ci/run` was timed on clean clones of the integration branch with an empty
-HOME, once on this eight-core machine with nothing else running (`JOBS=8`),
+HOME, twice on this eight-core machine with nothing else running (`JOBS=8`),
 and twice pinned to two of its cores with `JOBS=2` (`taskset -c 0,1`) while
 other work ran on the other six. Wall times in seconds:
 
-| target | 8 cores, 23f1115 | 2 cores, 65ae905 | 2 cores, 72d0c88 |
-| --- | --- | --- | --- |
-| `make lint` | 12 | 10 | 16 |
-| `make test` | 580 | 1,443 | 1,309 |
-| `make elab` | 45 | 53 | 33 |
-| `make coverage` (reads the counters of `make test`) | 17 | 16 | 542 |
-| `make formal` | 566 | 1,843 | 1,383 |
-| `make mutants` | 894 | 1,599 | 1,281 |
-| whole run | 2,118 (35.3 minutes) | 4,967 (82.8 minutes) | 4,570 (76.2 minutes) |
+| target | 8 cores, 678f3fc | 8 cores, 23f1115 | 2 cores, 65ae905 | 2 cores, 72d0c88 |
+| --- | --- | --- | --- | --- |
+| `make lint` | 12 | 12 | 10 | 16 |
+| `make test` | 447 | 580 | 1,443 | 1,309 |
+| `make elab` | 43 | 45 | 53 | 33 |
+| `make coverage` (reads the counters of `make test`) | 15 | 17 | 16 | 542 |
+| `make formal` | 508 | 566 | 1,843 | 1,383 |
+| `make mutants` | 804 | 894 | 1,599 | 1,281 |
+| whole run, with the installs | 1,836 (30.6 minutes) | 2,118 (35.3 minutes) | 4,967 (82.8 minutes) | 4,570 (76.2 minutes) |
 
-The targets are 30 minutes on eight cores and 100 minutes on two. The
-eight-core run passed every target with 9,977 s of CPU, 5 minutes over its
-aim (see known issues), and the two-core run on 65ae905 passed every target
+The targets are 30 minutes on eight cores and 100 minutes on two. Both
+eight-core runs passed every target, the one on 678f3fc 36 s over its aim
+and the one on 23f1115 (9,977 s of CPU) 5 minutes over (see known issues).
+The two-core runs have not been repeated on the current RTL, which has four
+more top-level tests per build and mutant m38 with `stress_long` (985 s on
+one slot). The two-core run on 65ae905 passed every target
 with 8,615 s of CPU. The one on
 72d0c88 failed `make test` on `table_order` and `inst_disable` in both builds,
 because the reference model did not yet raise F when an instrument is
@@ -666,11 +666,11 @@ decision within the specification's bounds, and none hangs the block.
   depends on how the netlist is built, because the input data register, the
   older beats and the UDP length are still not reset and a different
   synthesis could let their unknown values through in the same way.
-- `.ci/run` misses the half-hour aim on eight cores. It took 35 minutes 18 s on
-  commit 23f1115 (34 minutes 16 s in an earlier run, when the same journal
-  proof took 415 s against 566 s now). This was the second attempt, so the
-  miss is listed. On two cores it took 82.8 minutes, within its 100. The
-  longest steps are `make mutants` (894 s) and `make formal` (566 s), which
+- `.ci/run` misses the half-hour aim on eight cores. It took 30 minutes 36 s
+  on commit 678f3fc, and 35 minutes 18 s on commit 23f1115. The miss was
+  listed after the second attempt. On two cores it took 82.8 minutes on
+  65ae905, within its 100, and has not been measured on the current RTL. The
+  longest steps are `make mutants` (804 s) and `make formal` (508 s), which
   the single-threaded journal order proof sets while most cores are idle.
   Running the mutant copies beside the formal runs instead of after them,
   and judging more rows with their unit testbenches, would be the next steps.
