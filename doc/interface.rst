@@ -70,6 +70,10 @@ message, every ladder reads back invalid with version 0, every counter is
 zero, and every register holds its reset value. RAM contents are not reset and
 are never used before they are written.
 
+No retract follows a decision that was sent before a reset, and frame tags
+and decision numbers start again after it. Order entry must therefore reset
+with the block, or cancel every decision that it received before the reset.
+
 Ports
 -----
 
@@ -209,9 +213,10 @@ its verdict is decided. The end is bad, in this order of precedence, when:
    * - checksum
      - the UDP checksum is not zero and does not verify
    * - duration
-     - ``tlast`` has not been accepted within the duration limit (register
-       ``DURATION_LIMIT``, in cycles from the first beat); the frame ends bad
-       at that cycle and its remaining beats are discarded
+     - ``tlast`` has not been accepted by cycle ``DURATION_LIMIT`` - 1, with
+       the first beat's cycle as 0, so a frame of ``DURATION_LIMIT``
+       back-to-back beats passes. The frame ends bad in cycle
+       ``DURATION_LIMIT`` and its remaining beats are discarded.
 
 A frame with a bad end on line A or B is rolled back, and a retract is sent for
 it. A snapshot frame with a bad end is discarded.
@@ -271,7 +276,14 @@ Sequencing and speculation
 --------------------------
 
 Each channel carries one sequence of 32-bit numbers, and lines A and B carry
-the same messages. Each sequence number is taken from whichever line delivers
+the same messages. The publisher numbers a channel's messages consecutively,
+so every sequence in a good frame is taken as real. Even a message 128 or
+more ahead, which the window drops, runs the gap timer, and the expiry then
+moves F and R up to at least its sequence and E past it. A good frame must
+therefore never carry a new message numbered ahead of messages that are still
+to come. An expiry takes such a stray as a jump, and the channel then
+recovers only from snapshots at or above it. Each sequence number is taken
+from whichever line delivers
 it first. Sequences compare as serial numbers modulo 2^32, so wrap is
 ordinary. Each channel keeps four numbers:
 
@@ -362,7 +374,9 @@ Rollback and retraction
 A bad frame's verdict comes two cycles after its ``tlast`` beat, so a message
 whose last byte is in the last two beats of a bad frame (or in the cycle
 before a duration cut) is never classified. A message of the other line that
-completes in the cycle of the bad ``tlast`` is classified after the rollback.
+completes in the cycle of the bad ``tlast`` is classified after the rollback,
+and whether one that completes in the cycle before goes before or after it is
+free.
 
 A bad frame end on line A or B does the following.
 
@@ -434,14 +448,19 @@ never apply a message that the snapshot already holds.
 Gaps, staleness and recovery
 ----------------------------
 
-While a channel has ahead messages and E does not advance, its gap timer runs.
+A channel's gap timer starts when an ahead message is classified on a
+started channel, and it runs until an apply reaches the highest ahead
+sequence classified since or the gap expires. This holds also for an ahead
+message that the window drops for being 128 or more past E or whose frame
+ends bad, which is what lets a gap of 128 or more messages expire at all.
 It restarts from zero whenever E advances. Normally the other line fills the
 gap, and the reorder window then drains in order at one message per cycle.
 When an apply makes a channel's window hold the next expected sequence, the
 window drains every consecutive entry before any other message of either line
 is classified, on any channel. Only the redo of a rollback goes ahead of it.
 A full window drops the ahead message and counts it, and so does an ahead
-message that is 128 or more past E. When the timer reaches
+message that is 128 or more past E as it enters the window after its frame's
+good end. When the timer reaches
 ``GAP_TIMEOUT`` the gap expires: every instrument of the channel goes stale,
 F and R become the highest sequence received from a frame that ended good,
 E becomes that plus one, every replay on the channel is abandoned, and the
@@ -478,7 +497,10 @@ good. It consists of a header and then the bid levels 0 to n-1 and the ask
 levels 0 to m-1, all with the same instrument and S, with the end-of-event
 flag on its last message only. A snapshot that breaks this structure, has a
 level with zero quantity or prices out of strict order, or spans two frames is
-counted as malformed and has no effect. A well-formed snapshot for a stale
+counted as malformed and has no effect. The snapshot line's messages are
+grouped, a group ending at each end-of-event flag, at each frame end and
+before each header, and every group that is not a well-formed snapshot counts
+once as a malformed snapshot (k = 30). A well-formed snapshot for a stale
 instrument is:
 
 .. list-table:: Snapshot acceptance
@@ -486,8 +508,10 @@ instrument is:
 
    * - condition
      - outcome
-   * - the instrument is not enabled, or has another channel than the frame
-     - ignored, counted
+   * - when the snapshot is decided, the instrument is not enabled or has
+       another channel than the frame (on arrival, such messages are
+       malformed and counted, k = 11)
+     - ignored, counted (k = 29)
    * - the channel has not started
      - accepted, and the channel starts from S
    * - the instrument is valid, or a replay of it is queued or running
@@ -620,15 +644,22 @@ legs. To change several registers of a definition at once, disable the
 spread first and enable it last.
 
 Every message that is applied, buffered or fails a check marks the spreads
-that use its instrument, as a leg or as the listed spread, in its channel's
+that use its instrument, as a leg or, while the spread's listed spread enable
+is set, as the listed spread, in its channel's
 event mask. At the end of an event (a message with the end-of-event flag) the
 channel's marked spreads are queued for recomputation. A spread that is
 already queued is coalesced, which is counted. A spread whose queued job has
 not started when another message touches one of its instruments is returned to
 that message's channel mask and counted as coalesced, so that no job reads a
-book in the middle of a later event. A change of an instrument between stale
+book in the middle of a later event. Whether a job queued before a window
+drain starts before the drained messages touch its instruments, and so
+whether it is coalesced, is free. A change of an instrument between stale
 and valid queues every spread that uses it, except that a spread marked in its
-channel's event mask stays there and is queued at that event's end. At most
+channel's event mask stays there and is queued at that event's end. An
+end-of-event message that fails the integrity check marks its spreads and
+ends its event before its instrument goes stale, and that change to stale
+queues the spreads again. Each then gets a second job, unless its first has
+not started and the two are coalesced. At most
 one job starts per cycle, and none while a rollback runs.
 
 Decisions
@@ -990,7 +1021,8 @@ is free, but each register is either wholly old or wholly new.
    * - k
      - counts
    * - 0, 1, 2
-     - good frames on lines A, B and snapshot
+     - good frame ends on lines A, B and snapshot. A frame is counted by its
+       own end, so one that was treated as bad and then ends good counts here.
    * - 3, 4, 5
      - bad frame ends on lines A, B and snapshot
    * - 6, 7, 8
@@ -1008,7 +1040,7 @@ is free, but each register is either wholly old or wholly new.
      - ahead messages, counted again each time a rollback's forward walk finds
        an entry ahead
    * - 16
-     - gaps (gap timer starts)
+     - gaps, each a start of a stopped gap timer and not a restart
    * - 17
      - gap expiries
    * - 18, 19
@@ -1029,8 +1061,9 @@ is free, but each register is either wholly old or wholly new.
    * - 26, 27, 28
      - snapshots refused as older, ahead, or with applied journal entries
    * - 29
-     - snapshots ignored for a valid instrument or one whose replay is queued
-       or running
+     - snapshots ignored for an instrument that is valid, has its replay
+       queued or running, or was disabled or moved to another channel since
+       the snapshot arrived
    * - 30
      - malformed snapshots
    * - 31
@@ -1069,7 +1102,17 @@ classification of a message of a frame that ends bad or is treated as bad,
 and every classification of another frame's journal entry that a rollback
 walks back over. Counter 12, the sum of counters 13 and 14, and counter 15
 each lie between N - T and N. Without bad frames T is zero, so the counts are
-exact.
+exact. N also depends on when an ahead message of a good frame reaches the
+reorder window, because that decides whether the other line's copy is a
+shadow or an apply. The message enters the window 4 cycles after its frame's
+``tlast`` beat, or 3 cycles after its own classification if that is later,
+and every message classified 2 or more cycles after it enters finds it
+there. Entries enter at one per cycle for both lines together, the lines
+taking turns, so each entry waiting ahead of it adds a cycle. For example,
+with both lines otherwise idle, line B's copy of the first of several ahead
+messages in a good frame of line A finds it in the window when it completes
+3 or more cycles after A's ``tlast`` beat, because a message is classified
+no sooner than 3 cycles after the beat that completes it.
 
 For example, line A's frame carries sequences 7 and 8 while a rollback runs,
 and it ends bad before the rollback has finished. Line B's copy of 7 and 8
@@ -1097,9 +1140,11 @@ Where requests meet
    * - a ladder read racing its publication
      - the old or the new row, whole, with its version
    * - a snapshot racing a live message for the same instrument
-     - the snapshot is checked against E when its frame commits; a live
-       message classified earlier is either in the journal (and refuses the
-       snapshot if applied) or buffered and replayed after it
+     - the snapshot is checked when it is decided, m + 4 cycles after its
+       ``tlast`` beat when nothing holds it back (see "Sequencing and
+       speculation"). A live message classified earlier is either in the
+       journal (and refuses the snapshot if applied) or buffered and replayed
+       after it.
    * - a rollback racing a replay
      - the rollback freezes the classifier; a replay that passes an undone
        converted entry is abandoned and the instrument returns to stale
