@@ -875,7 +875,9 @@ package rft_model_pkg;
       end
     endfunction
 
-    // Gap timer runs while a channel holds ahead messages.
+    // The gap timer runs here while the channel holds staged or windowed messages above E.
+    // The block's timer also runs for ahead messages that the window dropped or whose frame
+    // ended bad, until an apply reaches the highest of them.
     // Timing-sensitive: expiry time, the gap count and CHANNEL_STATE bits.
     function void update_gap(int c);
       bit waiting = 0;
