@@ -367,8 +367,13 @@ module rft_book
   // ---------------------------------------------------------------------
   // Stale requests, scrubs and counters
 
-  logic ecc_corrected;
-  logic ecc_uncorrected;
+  logic                   ecc_corrected;
+  logic                   ecc_uncorrected;
+  logic                   tob_corrected;
+  logic                   tob_uncorrectable;
+  logic [INST_ADDR_W-1:0] tob_instrument;
+  logic                   tob_scrub;
+  logic [INST_ADDR_W-1:0] tob_scrub_instrument;
 
   rft_book_errors #(
       .CFG(CFG)
@@ -386,6 +391,11 @@ module rft_book
       .mirror_scrub(mirror_scrub),
       .mirror_corrected(mirror_corrected),
       .mirror_instrument(mirror_event_instrument),
+      .tob_corrected(tob_corrected),
+      .tob_uncorrectable(tob_uncorrectable),
+      .tob_instrument(tob_instrument),
+      .tob_scrub(tob_scrub),
+      .tob_scrub_instrument(tob_scrub_instrument),
       .scrub_taken(take_scrub),
       .scrub_any(scrub_any),
       .scrub_pick(scrub_pick),
@@ -415,6 +425,7 @@ module rft_book
   ) u_tob (
       .clk(clk),
       .rst_n(rst_n),
+      .stale(stale),
       .write_bid(master_write[RFT_SIDE_BID]),
       .write_ask(master_write[RFT_SIDE_ASK]),
       .write_addr(master_write_addr),
@@ -424,7 +435,12 @@ module rft_book
       .req_instrument(tob_req_instrument),
       .req_side(tob_req_side),
       .rsp_valid(tob_rsp_valid),
-      .rsp(tob_rsp)
+      .rsp(tob_rsp),
+      .corrected_event(tob_corrected),
+      .uncorrectable_event(tob_uncorrectable),
+      .event_instrument(tob_instrument),
+      .scrub_event(tob_scrub),
+      .scrub_instrument(tob_scrub_instrument)
   );
 
 

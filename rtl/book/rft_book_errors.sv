@@ -1,7 +1,8 @@
 // Stale requests, scrub requests and ECC counter increments of the book unit.
-// Several errors can be found in one cycle (the update pipeline and every
-// mirror slot), so requests are kept as one bit per instrument and issued one
-// per cycle, and counter increments wait in a small backlog.
+// Several errors can be found in one cycle (the update pipeline, every mirror
+// slot and the top-of-book read), so requests are kept as one bit per
+// instrument and issued one per cycle, and counter increments wait in a small
+// backlog.
 module rft_book_errors
   import rft_pkg::*;
 #(
@@ -31,6 +32,13 @@ module rft_book_errors
     input logic [SLOTS-1:0]                  mirror_scrub,
     input logic [SLOTS-1:0][            1:0] mirror_corrected,
     input logic [SLOTS-1:0][INST_ADDR_W-1:0] mirror_instrument,
+
+    // Events of the top-of-book read
+    input logic                   tob_corrected,
+    input logic                   tob_uncorrectable,
+    input logic [INST_ADDR_W-1:0] tob_instrument,
+    input logic                   tob_scrub,
+    input logic [INST_ADDR_W-1:0] tob_scrub_instrument,
 
     // Scrubs enter the pipeline when it has a free slot
     input  logic                   scrub_taken,
@@ -109,6 +117,8 @@ module rft_book_errors
       if (mirror_stale[k]) next_ecc[mirror_instrument[k]] = 1'b1;
       if (mirror_scrub[k]) next_scrub[mirror_instrument[k]] = 1'b1;
     end
+    if (tob_uncorrectable) next_ecc[tob_instrument] = 1'b1;
+    if (tob_scrub) next_scrub[tob_scrub_instrument] = 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -142,8 +152,8 @@ module rft_book_errors
   logic [EVENT_W-1:0] uncorrectable_events;
 
   always_comb begin
-    corrected_events = EVENT_W'(pipe_corrected_count);
-    uncorrectable_events = EVENT_W'(pipe_stale_ecc);
+    corrected_events = EVENT_W'(pipe_corrected_count) + EVENT_W'(tob_corrected);
+    uncorrectable_events = EVENT_W'(pipe_stale_ecc) + EVENT_W'(tob_uncorrectable);
     for (int unsigned k = 0; k < SLOTS; k++) begin
       corrected_events = corrected_events + EVENT_W'(mirror_corrected[k][0]) +
           EVENT_W'(mirror_corrected[k][1]);
