@@ -185,6 +185,10 @@ module tb_book;
   bit [31:0] kept_seq[N];
   // Injected error state per copy, instrument and side: 0, 1 or 2 flipped bits
   int error_bits[COPIES][N][2];
+  // The same for the top-of-book copy, and the counts that its reads should give
+  int tob_error_bits[N][2];
+  int tob_corrected_expected = 0;
+  int tob_uncorrected_expected = 0;
 
   typedef struct {
     longint   cycle;
@@ -337,6 +341,7 @@ module tb_book;
       pending_write_t item = pending.pop_front();
       if (item.write[BID]) visible[item.instrument][BID] = item.bid;
       if (item.write[ASK]) visible[item.instrument][ASK] = item.ask;
+      for (int s = 0; s < 2; s++) if (item.write[s]) tob_error_bits[item.instrument][s] = 0;
     end
   endfunction
 
@@ -827,8 +832,16 @@ module tb_book;
       tob_req_instrument = RFT_INST_W'(tob_instrument);
       tob_req_side = 1'(tob_side);
       e.due = edge_p + 1;
-      e.word = visible[tob_instrument][tob_side][0];
+      e.word = (tob_error_bits[tob_instrument][tob_side] >= 2) ? '0 :
+          visible[tob_instrument][tob_side][0];
       tob_expect.push_back(e);
+      // A corrected word is rewritten before the next read
+      if (!stale[tob_instrument] && tob_error_bits[tob_instrument][tob_side] == 1) begin
+        tob_corrected_expected++;
+        tob_error_bits[tob_instrument][tob_side] = 0;
+      end
+      if (!stale[tob_instrument] && tob_error_bits[tob_instrument][tob_side] >= 2)
+        tob_uncorrected_expected++;
       manual_tob = 0;
     end
   endtask
@@ -1007,6 +1020,43 @@ module tb_book;
     error_bits[copy][instrument][side]++;
   endtask
 
+  task automatic flip_tob(int instrument, int side, int bit_index);
+    if (side == BID) dut.u_tob.u_bid.flip(RFT_INST_W'(instrument), bit_index);
+    else dut.u_tob.u_ask.flip(RFT_INST_W'(instrument), bit_index);
+    tob_error_bits[instrument][side]++;
+  endtask
+
+  // The top-of-book copy holds the master's level 0 code word
+  task automatic check_tob();
+    for (int i = 0; i < N; i++) begin
+      for (int s = 0; s < 2; s++) begin
+        logic [L*RFT_CODE_W-1:0] master;
+        rft_code_t top;
+        if (error_bits[0][i][s] != 0 || tob_error_bits[i][s] != 0) continue;
+        master = (s == BID) ? dut.g_copy[0].u_copy.u_bid.peek(RFT_INST_W'(i)) :
+            dut.g_copy[0].u_copy.u_ask.peek(RFT_INST_W'(i));
+        top = (s == BID) ? dut.u_tob.u_bid.peek(RFT_INST_W'(i)) :
+            dut.u_tob.u_ask.peek(RFT_INST_W'(i));
+        if (top !== master[RFT_CODE_W-1:0] || top[RFT_WORD_W-1:0] !== book[i][s][0])
+          fail($sformatf(
+               "top of book %0d side %0d %h, master level 0 %h, model %h",
+               i,
+               s,
+               top,
+               master[RFT_CODE_W-1:0],
+               book[i][s][0]
+               ));
+      end
+    end
+  endtask
+
+  task automatic read_tob(int instrument, int side);
+    tob_instrument = instrument;
+    tob_side = side;
+    manual_tob = 1;
+    wait_cycles(4);
+  endtask
+
   task automatic clear_tallies();
     foreach (stale_ecc_seen[i]) begin
       stale_ecc_seen[i] = 0;
@@ -1015,6 +1065,8 @@ module tb_book;
     count_corrected   = 0;
     count_uncorrected = 0;
     count_integrity   = 0;
+    tob_corrected_expected = 0;
+    tob_uncorrected_expected = 0;
   endtask
 
   task automatic reset_dut();
@@ -1072,6 +1124,8 @@ module tb_book;
         error_bits[c][i][0] = 0;
         error_bits[c][i][1] = 0;
       end
+      tob_error_bits[i][0] = 0;
+      tob_error_bits[i][1] = 0;
     end
     clear_tallies();
     scans_done = 0;
@@ -1093,6 +1147,7 @@ module tb_book;
   task automatic finish_test();
     check_all_mirrors();
     check_master();
+    check_tob();
     for (int line = 0; line < 2; line++) end_frame(line);
     wait_idle();
     wait_cycles(JOURNAL + 8);
@@ -1403,6 +1458,122 @@ module tb_book;
     snapshot(4, ladder(BID, 90, 2), ladder(ASK, 95, 2));
     wait_idle();
     stale[4] = 1'b0;
+    end_test();
+  endtask
+
+  // Outcomes of the top-of-book write-back
+  int tob_writebacks = 0;
+  int tob_blocked = 0;
+  int tob_overtaken = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_tob.fix_write != '0) tob_writebacks++;
+      if (dut.u_tob.fix_blocked != '0) tob_blocked++;
+      if (dut.u_tob.checked && dut.u_tob.corrected && !dut.u_tob.fix_found) tob_overtaken++;
+    end
+  end
+
+  task automatic check_tob_counts(string what);
+    if (count_corrected != tob_corrected_expected)
+      fail($sformatf("%s: corrected %0d, expected %0d", what, count_corrected,
+                     tob_corrected_expected));
+    if (count_uncorrected != tob_uncorrected_expected)
+      fail($sformatf("%s: uncorrected %0d, expected %0d", what, count_uncorrected,
+                     tob_uncorrected_expected));
+  endtask
+
+  // Single and double bit errors in the top-of-book copy, and its write-back among row writes
+  task automatic test_tob_ecc();
+    begin_test("tob_ecc");
+    for (int i = 0; i < N; i++) snapshot(i, ladder(BID, 100, 5), ladder(ASK, 120, 5));
+    wait_idle();
+    clear_tallies();
+
+    // Single error: corrected read, counted, rewritten
+    flip_tob(1, BID, 17);
+    read_tob(1, BID);
+    wait_idle();
+    check_tob_counts("single error");
+    if (tob_corrected_expected != 1) fail("single error not seen by the model");
+    if (stale_ecc_seen[1] != 0) fail("stale_req for a single error");
+    check_tob();
+    read_tob(1, BID);
+    wait_idle();
+    if (count_corrected != 1) fail("tob word was not rewritten");
+
+    // A second upset elsewhere in the rewritten word is corrected again
+    flip_tob(1, BID, 70);
+    read_tob(1, BID);
+    wait_idle();
+    check_tob_counts("second single error");
+    check_tob();
+
+    // Double error: reads zero, counted, stale request
+    clear_tallies();
+    flip_tob(2, ASK, 3);
+    flip_tob(2, ASK, 40);
+    read_tob(2, ASK);
+    wait_idle();
+    check_tob_counts("double error");
+    if (tob_uncorrected_expected != 1) fail("double error not seen by the model");
+    if (stale_ecc_seen[2] == 0) fail("stale_req for a tob double error missing");
+
+    // Errors of a stale instrument are ignored, and a snapshot rewrites the word
+    stale[2] = 1'b1;
+    flip_tob(3, BID, 9);
+    stale[3] = 1'b1;
+    clear_tallies();
+    read_tob(2, ASK);
+    read_tob(3, BID);
+    wait_idle();
+    if (count_uncorrected != 0 || count_corrected != 0 || stale_ecc_seen[2] != 0)
+      fail("tob error on a stale instrument");
+    snapshot(2, ladder(BID, 90, 2), ladder(ASK, 95, 2));
+    snapshot(3, ladder(BID, 100, 5), ladder(ASK, 120, 5));
+    wait_idle();
+    stale[2] = 1'b0;
+    stale[3] = 1'b0;
+    check_tob();
+    read_tob(2, ASK);
+    read_tob(3, BID);
+    wait_idle();
+    if (count_uncorrected != 0 || count_corrected != 0) fail("snapshot left a tob error");
+
+    // A corrected read of instrument 4 meets a row write of the same word or of another
+    // instrument on the same side, from before the read to after the write-back. The row
+    // write must never be overwritten, and the word must end rewritten either way.
+    tob_writebacks = 0;
+    tob_blocked = 0;
+    tob_overtaken = 0;
+    for (int other = 0; other < 2; other++) begin
+      for (int lead = 0; lead < 7; lead++) begin
+        string what = $sformatf("%s write %0d cycles ahead", other ? "other" : "same", lead);
+        clear_tallies();
+        flip_tob(4, BID, 5 * lead + other);
+        apply(RFT_OP_CHANGE, other ? 5 : 4, BID, 0, 101 + lead, 20 + lead + 8 * other);
+        wait_cycles(lead);
+        tob_instrument = 4;
+        tob_side = BID;
+        manual_tob = 1;
+        end_frame(0);
+        wait_idle();
+        check_tob_counts(what);
+        check_tob();
+        read_tob(4, BID);
+        wait_idle();
+        if (count_corrected != tob_corrected_expected) fail($sformatf("%s: not rewritten", what));
+      end
+    end
+    $display("  %0d write-backs, %0d blocked, %0d overtaken by a row write", tob_writebacks,
+             tob_blocked, tob_overtaken);
+    if (tob_writebacks == 0 || tob_blocked == 0 || tob_overtaken == 0)
+      fail($sformatf(
+           "%0d write-backs, %0d blocked, %0d overtaken by a row write",
+           tob_writebacks,
+           tob_blocked,
+           tob_overtaken
+           ));
     end_test();
   endtask
 
@@ -1948,6 +2119,7 @@ module tb_book;
     test_snapshots();
     test_ecc();
     test_scrub_double();
+    test_tob_ecc();
     test_journal();
     test_reset_mid_traffic();
     test_rollback();
