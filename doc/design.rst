@@ -828,6 +828,28 @@ mirror k serves job slot k. Slots are the legs in order and then the listed
 spread, so the calendar build has four copies and the ratio build five. Every
 write goes to every copy in the same cycle.
 
+A further copy, ``rft_book_tob``, holds only level 0, one 72-bit word per
+instrument and side, and serves ``TOB_PRICE`` and ``TOB_QUANTITY``. It is
+written with every row write, so it always holds the master's level 0 code
+word. A read is decoded like a mirror read, and its errors go to
+``rft_book_errors`` with those of the other copies. So a corrected word is
+counted in counter 20, and an uncorrectable one is counted in counter 21,
+makes the instrument stale through ``stale_req`` and returns zero. Errors of
+a stale instrument are ignored.
+
+A corrected word is written back from the response register two cycles after
+the read, which is before ``rft_csr`` answers. We do not leave this to a
+scrub through the pipeline, because that takes about eight cycles from the
+read, and a master that reads ``TOB_PRICE`` and then ``TOB_QUANTITY`` at full
+speed reads the word again after six and would count the same error twice.
+Row writes keep priority on the copy's write port, because they carry the
+newest word and the pipeline cannot wait. The write-back is dropped when a
+row write reached the same word in the read cycle or later, since that word
+is newer and has a fresh code. When a row write of another instrument holds
+the port in the write-back cycle, the write-back turns into a scrub request,
+and the pipeline rewrites both rows of the instrument in every copy from the
+master, in order with the other row writes.
+
 Snapshots and replay
 --------------------
 
@@ -1013,7 +1035,9 @@ books is ``u_book.g_copy[k].u_copy`` (k = 0 is the master, k = 1 to
 ``CFG.legs + 1`` the mirrors of job slots 0 upwards), and each copy has the
 RAMs ``u_bid`` and ``u_ask``. The address is the instrument, and level i of
 the row occupies bits 72i to 72i + 71: data in bits 63:0 (price in 63:32,
-quantity in 31:0), check bits in 70:64 and the overall parity in bit 71.
+quantity in 31:0), check bits in 70:64 and the overall parity in bit 71. The
+top-of-book copy is ``u_book.u_tob`` with the same two RAMs, whose words are
+level 0 alone.
 
 Physical design
 ---------------

@@ -328,6 +328,19 @@ cases in that document.
        leaves the channel to the snapshot. Assertions check one start per
        channel and that C never moves back.
      - ``start_race`` (19 offsets, both orders hit on both builds)
+   * - DR-34
+     - Two bits of a top-of-book word flip and ``TOB_PRICE`` is read. A wrong
+       level comes back, counter 21 stays and the instrument stays valid. A
+       single flip reads right but is neither counted nor rewritten, so a
+       second flip in the word makes it uncorrectable.
+     - major
+     - The top-of-book copy reports its errors with the other copies. A
+       corrected word is counted and written back, and an uncorrectable one
+       is counted, reads as zero and makes the instrument stale. Row writes
+       keep the copy's write port, and a write-back that finds the port taken
+       becomes a scrub through the pipeline.
+     - ``tob_ecc``, ``rft_book`` unit test ``tob_ecc`` (write-back against
+       row writes of the same and of another instrument)
 
 Review of the table move
 ------------------------

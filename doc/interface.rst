@@ -453,9 +453,10 @@ nothing but restarts the timer. Messages staged for a frame that has not
 ended are kept.
 
 An instrument also goes stale on a double-bit ECC error in any copy of its
-rows and on an integrity failure, and F then rises to C - 1. A write to
-``INSTRUMENT[i]`` that changes the enable or the channel of the instrument,
-in either direction, makes it stale in the same way. F of the channel that
+rows, the top-of-book copy included, and on an integrity failure, and F then
+rises to C - 1. A write to ``INSTRUMENT[i]`` that changes the enable or the
+channel of the instrument, in either direction, makes it stale in the same
+way. F of the channel that
 the instrument has after the write rises to C - 1 if that channel has
 started, and any replay of the instrument is abandoned. This holds whether or
 not the instrument is stale or enabled already, so an instrument that is
@@ -566,6 +567,19 @@ Every level word is stored with a (72,64) SECDED code. A single-bit error is
 corrected, counted, and the row is rewritten. A double-bit error makes the
 instrument stale, and the update or spread job that read it has no effect.
 Errors on the rows of a stale instrument are ignored.
+
+The top-of-book copy, which holds level 0 of every side for ``TOB_PRICE``
+and ``TOB_QUANTITY``, is checked on every read of those registers. A
+single-bit error is corrected in the value returned and counted in counter
+20, and the word is rewritten in the cycle in which ``rft_book`` returns the
+level, so a later read finds no error. If a book update writes a row of
+another instrument on the same side in that cycle, the row is rewritten by a
+scrub instead, as for the other copies, and a read before the scrub counts the
+error again. A double-bit
+error is counted in counter 21 and makes the instrument stale, and the read
+returns zero. Each read that finds an error counts it once, and errors found
+while the instrument is stale are not counted. A word with a double-bit error
+reads as zero even then.
 
 Spreads and ladders
 -------------------
@@ -845,12 +859,12 @@ The value 4 (binary 100) is reserved and acts as -4.
      - TOB_PRICE
      - RO
      - 
-     - level 0 price of the selected side
+     - level 0 price of the selected side, 0 on a double-bit error
    * - 0x0020
      - TOB_QUANTITY
      - RO
      - 
-     - level 0 quantity of the selected side
+     - level 0 quantity of the selected side, 0 on a double-bit error
    * - 0x0040 + 16c
      - CHANNEL_CTRL[c]
      - RW
