@@ -1,8 +1,9 @@
 // Staging of ahead messages and the per-channel reorder windows. An ahead
 // message waits in its line's staging FIFO until its frame ends good, then
-// goes to the window slot given by its sequence. When a channel's E reaches a
-// filled slot, the drain engine reads the window in order at one entry per
-// cycle and hands the entries to rft_arb through a small FIFO.
+// goes to the window slot given by its sequence. One that E has reached by
+// then goes back to rft_arb to be classified again instead. When a channel's
+// E reaches a filled slot, the drain engine reads the window in order at one
+// entry per cycle and hands the entries to rft_arb through a small FIFO.
 module rft_recov_window
   import rft_pkg::*;
 #(
@@ -44,8 +45,24 @@ module rft_recov_window
   localparam int unsigned DRAIN_DEPTH = 4;
   localparam int unsigned COUNT_W = $clog2(DRAIN_DEPTH + 1);
 
+  // A slot keeps the lap of its sequence beside its full flag. E - C never
+  // exceeds the journal depth, so with this many lap bits a slot that the
+  // flags take for E holds E itself or an entry below C.
+  localparam int unsigned LAP_W = $clog2(CFG.journal_depth / DEPTH + 2);
+
   typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [CHANNEL_INDEX_W-1:0] channel_index_t;
+  typedef logic [LAP_W-1:0] lap_t;
+  typedef logic [SLOT_W+LAP_W-1:0] place_t;
+
+  // A staged entry is compared with E again at the insert when it is a line
+  // message or its frame was still open when it was classified. A line
+  // message can reach the classifier a cycle or two after its frame's good
+  // end, but it belongs to the frame as much as the ones before it.
+  typedef struct packed {
+    rft_cls_t entry;
+    logic     recheck;
+  } staged_t;
 
   function automatic logic seq_lt(input seq_t a, input seq_t b);
     return rft_seq_lt(RFT_SEQ_W'(a), RFT_SEQ_W'(b), SEQ_W);
@@ -81,16 +98,16 @@ module rft_recov_window
   end
 
   // Staging
-  logic     [1:0] stage_push;
-  logic     [1:0] stage_commit;
-  logic     [1:0] stage_discard;
-  logic     [1:0] stage_full;
-  logic     [1:0] stage_valid;
-  logic     [1:0] stage_ready;
-  rft_cls_t [1:0] stage_out;
-  logic           ahead_open;
-  logic           ahead_good;
-  logic           stage_overflow;
+  logic    [1:0] stage_push;
+  logic    [1:0] stage_commit;
+  logic    [1:0] stage_discard;
+  logic    [1:0] stage_full;
+  logic    [1:0] stage_valid;
+  logic    [1:0] stage_ready;
+  staged_t [1:0] stage_out;
+  logic          ahead_open;
+  logic          ahead_good;
+  logic          stage_overflow;
 
   assign ahead_open = ahead.tag[TAG_W-1:0] == next_tag(last_end[ahead.line]);
   assign ahead_good = ended_good[ahead.line][ahead.tag[TAG_W-1:0]];
@@ -113,13 +130,13 @@ module rft_recov_window
 
   for (genvar line = 0; line < 2; line++) begin : g_stage
     rft_recov_frame_fifo #(
-        .data_t(rft_cls_t),
+        .data_t(staged_t),
         .DEPTH (CFG.staging_depth)
     ) u_stage (
         .clk(clk),
         .rst_n(rst_n),
         .push(stage_push[line]),
-        .push_data(ahead),
+        .push_data('{entry: ahead, recheck: ahead_open || ahead.source == RFT_SRC_LINE}),
         .full(stage_full[line]),
         .commit(stage_commit[line]),
         .discard(stage_discard[line]),
@@ -132,14 +149,22 @@ module rft_recov_window
 
   // Window insertion, one staged entry per cycle, lines taken in turn
   // An entry waits while its channel has not started, because the start from
-  // the first good frame reaches channel_state a cycle after the commit.
+  // the first good frame reaches channel_state a cycle after the commit. An
+  // entry to recheck waits out a rollback, so that it meets the E that the
+  // redo leaves, and while an earlier one is still on its way to the drain
+  // FIFO.
+  logic       direct_valid;
   logic [1:0] stage_go;
 
-  assign stage_go[0] = stage_valid[0] && channel_state[stage_out[0].channel].started;
-  assign stage_go[1] = stage_valid[1] && channel_state[stage_out[1].channel].started;
+  for (genvar line = 0; line < 2; line++) begin : g_go
+    assign stage_go[line] = stage_valid[line] &&
+        channel_state[stage_out[line].entry.channel].started &&
+        !((rollback_active || direct_valid) && stage_out[line].recheck);
+  end
 
   logic           turn_b;
   logic           insert;
+  staged_t        insert_staged;
   rft_cls_t       insert_entry;
   channel_index_t insert_channel;
   seq_t           insert_seq;
@@ -148,6 +173,8 @@ module rft_recov_window
   logic           insert_write;
   logic           insert_far;
   logic           insert_passed;
+  logic           insert_reached;
+  logic           insert_direct;
   logic           insert_expiring;
 
   always_comb begin
@@ -157,17 +184,24 @@ module rft_recov_window
   end
 
   assign insert = stage_ready != '0;
-  assign insert_entry = stage_ready[1] ? stage_out[1] : stage_out[0];
+  assign insert_staged = stage_ready[1] ? stage_out[1] : stage_out[0];
+  assign insert_entry = insert_staged.entry;
   assign insert_channel = channel_index_t'(insert_entry.channel);
   assign insert_seq = insert_entry.msg.seq[SEQ_W-1:0];
   assign insert_expected = channel_state[insert_entry.channel].expected[SEQ_W-1:0];
   assign insert_distance = insert_seq - insert_expected;
-  assign insert_far = insert_distance >= seq_t'(DEPTH);
   assign insert_passed = seq_lt(insert_seq, insert_expected);
-
-  // An entry that E has already passed came in on the other line too
+  assign insert_reached = insert_passed || insert_distance == '0;
+  assign insert_far = !insert_passed && insert_distance >= seq_t'(DEPTH);
   assign insert_expiring = expiry_valid && expiry_channel == insert_entry.channel;
-  assign insert_write = insert && !insert_passed && !insert_far && !insert_expiring;
+
+  // An entry to recheck that E has reached goes back to the classifier,
+  // because the copy that moved E can still be rolled back. A redone or
+  // drained entry of a frame that had ended good was ahead of E when it was
+  // classified, so it is written to its slot even when E has passed it since.
+  // A rollback that rewinds E to it then drains it.
+  assign insert_direct = insert && insert_staged.recheck && insert_reached && !insert_expiring;
+  assign insert_write = insert && !insert_direct && !insert_far && !insert_expiring;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) turn_b <= 1'b0;
@@ -176,6 +210,7 @@ module rft_recov_window
 
   // Slot flags and drain engine
   logic           [(2**CHANNEL_INDEX_W)-1:0][DEPTH-1:0] slot_full;
+  lap_t           [(2**CHANNEL_INDEX_W)-1:0][DEPTH-1:0] slot_lap;
   logic                                                 drain_active;
   channel_index_t                                       drain_channel;
   seq_t                                                 drain_seq;
@@ -194,16 +229,24 @@ module rft_recov_window
   logic           [    $bits(rft_cls_t)-1:0]            read_data;
   logic                                                 read_match;
 
-  assign drain_slot_full = slot_full[drain_channel][drain_seq[SLOT_W-1:0]];
+  function automatic logic slot_holds(input channel_index_t channel, input place_t seq);
+    logic [SLOT_W-1:0] slot;
+    slot = seq[SLOT_W-1:0];
+    return slot_full[channel][slot] && slot_lap[channel][slot] == seq[SLOT_W+:LAP_W];
+  endfunction
+
+  assign drain_slot_full = slot_holds(drain_channel, drain_seq[SLOT_W+LAP_W-1:0]);
   assign drain_room = (COUNT_W'(drain_count) + COUNT_W'(inflight)) < COUNT_W'(DRAIN_DEPTH - 1);
   assign drain_expired = expiry_valid && channel_index_t'(expiry_channel) == drain_channel;
   assign drain_issue = drain_active && drain_slot_full && drain_room && !rollback_active &&
-      !drain_expired;
+      !drain_expired && !direct_valid;
   assign drain_stop = drain_active && !drain_issue &&
       (!drain_slot_full || rollback_active || drain_expired);
 
   // A channel is ready to drain when its window holds E, and it is next when
-  // the window holds E + 1, so that an apply of E closes its gap
+  // the window holds E + 1, so that an apply of E closes its gap. The next
+  // flag leaves out the lap to keep its path from channel_state short. A slot
+  // of an older lap costs the lines one cycle's hold at most.
   logic [CHANNELS-1:0] channel_ready;
   logic                drain_wanted;
 
@@ -213,7 +256,7 @@ module rft_recov_window
       logic [SLOT_W-1:0] after;
       after = channel_state[c].expected[SLOT_W-1:0] + 1'b1;
       channel_ready[c] = channel_state[c].started &&
-          slot_full[c][channel_state[c].expected[SLOT_W-1:0]];
+          slot_holds(channel_index_t'(c), channel_state[c].expected[SLOT_W+LAP_W-1:0]);
       drain_next[c] = channel_state[c].started && slot_full[c][after];
     end
     drain_wanted = channel_ready != '0;
@@ -266,6 +309,13 @@ module rft_recov_window
     end
   end
 
+  // Laps are read only beside a full flag
+  always_ff @(posedge clk) begin
+    if (insert_write) begin
+      slot_lap[insert_channel][insert_seq[SLOT_W-1:0]] <= insert_seq[SLOT_W+:LAP_W];
+    end
+  end
+
   rft_ram_1r1w #(
       .DEPTH(RAM_DEPTH),
       .WIDTH($bits(rft_cls_t))
@@ -279,7 +329,7 @@ module rft_recov_window
       .read_data(read_data)
   );
 
-  // A slot left from an older lap holds another sequence and is dropped
+  // A slot whose lap bits wrapped holds an entry below C, which is dropped
   always_comb begin
     read_entry = rft_cls_t'(read_data);
     read_entry.source = RFT_SRC_DRAIN;
@@ -287,8 +337,28 @@ module rft_recov_window
         channel_index_t'(read_entry.channel) == inflight_channel;
   end
 
-  logic drain_empty;
-  logic drain_full;
+  // Reclassified entries
+  // An entry that goes back to the classifier waits in a register and enters
+  // the drain FIFO in a cycle without a window read, which it holds off.
+  logic     drain_empty;
+  logic     drain_full;
+  rft_cls_t direct;
+  logic     direct_push;
+
+  assign direct_push = direct_valid && !inflight && !drain_full;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) direct_valid <= 1'b0;
+    else if (insert_direct) direct_valid <= 1'b1;
+    else if (direct_push) direct_valid <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (insert_direct) begin
+      direct <= insert_entry;
+      direct.source <= RFT_SRC_DRAIN;
+    end
+  end
 
   rft_fifo #(
       .data_t(rft_cls_t),
@@ -297,8 +367,8 @@ module rft_recov_window
       .clk(clk),
       .rst_n(rst_n),
       .flush(1'b0),
-      .push(read_match),
-      .push_data(read_entry),
+      .push(read_match || direct_push),
+      .push_data(direct_push ? direct : read_entry),
       .full(drain_full),
       .pop(drain_valid && drain_ready),
       .pop_data(drain),
@@ -319,11 +389,12 @@ module rft_recov_window
     else drain_wanted_seen <= drain_wanted;
   end
 
-  assign drain_pending = drain_wanted_seen || drain_active || inflight || !drain_empty;
+  assign drain_pending = drain_wanted_seen || drain_active || inflight || direct_valid ||
+      !drain_empty;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) window_drop <= 1'b0;
-    else window_drop <= stage_overflow || (insert && insert_far && !insert_passed);
+    else window_drop <= stage_overflow || (insert && insert_far);
   end
 
   // Drain flow control
@@ -342,6 +413,35 @@ module rft_recov_window
   assert property (drain_fifo_room);
   assert property (drain_held);
   assert property (one_stage_pop);
+
+  // Reclassified entries: checked outside rollbacks, one at a time, and
+  // never pushed beside a window read
+  property recheck_after_rollback;
+    @(posedge clk) disable iff (!rst_n) insert && insert_staged.recheck |-> !rollback_active;
+  endproperty
+  property direct_held;
+    @(posedge clk) disable iff (!rst_n) direct_valid && !direct_push |=> direct_valid && $stable(
+        direct
+    );
+  endproperty
+  property direct_single;
+    @(posedge clk) disable iff (!rst_n) direct_valid |-> !insert_direct && !drain_issue;
+  endproperty
+  property one_drain_push;
+    @(posedge clk) disable iff (!rst_n) !(read_match && direct_push);
+  endproperty
+  assert property (recheck_after_rollback);
+  assert property (direct_held);
+  assert property (direct_single);
+  assert property (one_drain_push);
+
+  // A read that finds another sequence in the slot holds an entry below C
+  property stale_read_final;
+    @(posedge clk) disable iff (!rst_n) inflight && !read_match |-> seq_lt(
+        read_entry.msg.seq[SEQ_W-1:0], channel_state[inflight_channel].commit[SEQ_W-1:0]
+    );
+  endproperty
+  assert property (stale_read_final);
 `endif
 
 endmodule
