@@ -149,6 +149,32 @@ line head is taken in those cycles. A drain that a start or an expiry
 triggers holds the lines in the same way, as the reference model drains every
 window at once whatever moved E.
 
+Staged messages reach the window insert from two staging FIFOs, one per line,
+at one entry per cycle with the lines taken in turn. An entry carries a
+recheck bit, set for a line message and for any entry whose frame was still
+open when it was classified. An entry with the bit waits while
+``rollback_active`` is high or an earlier one is still on its way to
+``rft_arb``, and at the insert it is compared with its channel's E. When E has
+reached it (s <= E), the copy that moved E may still be undone, so the entry
+is not written to the window. It goes to a one-entry register instead and from
+there into the drain FIFO, in a cycle in which no window read is in flight.
+The drain engine issues no read while the register is full, and
+``drain_pending`` includes the register. ``rft_arb`` then classifies the entry
+like any window entry, so in the case of the interface specification line B's
+1004 and 1005 become shadows and the rollback of line A's frame applies them.
+
+Entries without the bit were found ahead by a forward walk or a drain after
+their frame had ended good. They are written to their slot even when E has
+passed them in the few cycles since, and such a slot stays behind E until a
+rollback rewinds E to it or another entry takes it. Each slot keeps two lap
+bits of its sequence beside its full flag, and a channel drains only when the
+slot of E holds the lap of E, so a slot left behind is not taken for E a lap
+later. E - C never exceeds the journal depth, so a slot that holds another
+sequence when it is read holds an entry below C. Only such an entry is
+dropped, which the assertion ``stale_read_final`` checks. ``drain_next``
+leaves the lap bits out to keep its path from ``channel_state`` short, so a
+slot left behind at E + 1 can hold the lines for one cycle after an apply.
+
 The C compare made for a line message as it arrives also decides whether a
 message that has to wait is a copy of a final message. Such a copy is still
 written to the line queue, but the write pointer stays where it is, so the
@@ -466,7 +492,8 @@ both are high.
    * - ``ahead_valid``, ``ahead``
      - a message with s > E, to staging in ``rft_recov``
    * - ``drain_valid``, ``drain_ready``, ``drain``
-     - a message from a reorder window, in order
+     - a message from a reorder window, in order, or a staged message that E
+       had reached when it came to the window insert
    * - ``drain_next``
      - from ``rft_recov``, one bit per channel: the channel's window holds
        E + 1, so an apply of E closes a gap

@@ -328,6 +328,20 @@ cases in that document.
        leaves the channel to the snapshot. Assertions check one start per
        channel and that C never moves back.
      - ``start_race`` (19 offsets, both orders hit on both builds)
+   * - DR-34
+     - Line B's open frame staged 1004 to 1015 as ahead while E = 1001. Line
+       A's copies of 1004 and 1005 were applied before B's frame ended good,
+       so the window insert found E = 1006 and dropped B's 1004 and 1005. A's
+       frame then ended bad and E went back to 1004, which no message
+       delivered again. The gap expired and every instrument of the channel
+       went stale.
+     - critical
+     - A staged line message, or one whose frame was open when it was
+       classified, goes back to the classifier when E has reached it at the
+       window insert, and becomes an apply, a shadow or a duplicate. Such
+       entries wait out a rollback. Window slots keep lap bits, so an entry
+       that E passes after its insert stays until E is rewound to it.
+     - ``staged_redo`` (both builds)
 
 Review of the table move
 ------------------------

@@ -334,6 +334,24 @@ classified at one message per cycle:
      - kept until its frame ends good, then placed in the channel's reorder
        window; the gap timer runs
 
+A message staged as ahead enters the reorder window when its frame ends good.
+By then the other line's copies may have moved E up to it or past it, and
+those copies can still be rolled back. The message is therefore classified
+again by the table above as it enters the window, against E and C as they
+stand after any rollback in progress. It is applied when s = E, kept as a
+shadow when C <= s < E, so that a rollback of the copy that moved E redoes it,
+and dropped as a duplicate when s < C. Counters 12 to 14 count it as the class
+it takes there, besides the ahead count (counter 15) of its first
+classification. For example, line B's frame carries 1004 and 1005 while
+E = 1001, so both are staged. Line A's copies are applied before B's frame
+ends good, so E = 1006 and C = 1004 when it does, and B's 1004 and 1005
+become shadows. When A's frame then ends bad, the rollback applies them and
+E becomes 1006 again.
+
+A message that a rollback's forward walk or a window drain finds ahead after
+its frame has ended good goes into the window at once. It stays there when E
+passes it afterwards, so a later rollback that rewinds E to it drains it.
+
 An apply for a stale instrument does not change the book. It is buffered and
 replayed when the instrument recovers.
 
