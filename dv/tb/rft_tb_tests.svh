@@ -710,6 +710,104 @@ task automatic test_line_rate();
   check_all();
 endtask
 
+// Two channels of 12 instruments, with spreads on legs (j, j + 1) and (j, j + 4) for every third
+// j, so that no leg is in more than three spreads. Both lines carry the same frames back to back
+// for 5,000 cycles, each of 1 to 46 changes of levels below 10 on one channel, with the
+// end-of-event flag on about one message in four and on the last of every frame. Events of
+// several messages must not be coalesced either.
+localparam int EVENT_INSTRUMENTS = 24;
+
+task automatic test_line_rate_events();
+  bit [31:0] data;
+  bit [31:0] jobs;
+  bit [31:0] coalesced;
+  int spread;
+  int start;
+  int frames;
+  int messages;
+
+  configure(1);
+  for (int i = 0; i < EVENT_INSTRUMENTS; i++)
+    reg_write(16'(RFT_REG_INSTRUMENT_BASE + 4 * i), 32'h100 | 32'(i / 12));
+  spread = 0;
+  for (int j = 0; j < EVENT_INSTRUMENTS; j += 3) begin
+    define_spread(spread, j, 1, j + 1, -1, 0, 0);
+    spread++;
+    if (j + 4 < EVENT_INSTRUMENTS) begin
+      define_spread(spread, j, 1, j + 4, -1, 0, 0);
+      spread++;
+    end
+  end
+
+  // Full books, so that every level below 10 can change
+  for (int c = 0; c < RFT_CHANNELS_MAX; c++) stim.next_seq[c] = 32'(1000 * (c + 1));
+  for (int i = 0; i < EVENT_INSTRUMENTS; i++) begin
+    stim.gen_fill(i, 10, 10);
+    stim.queue_snapshot(i, stim.next_seq[i/12] - 1, 4);
+  end
+  wait_quiet();
+
+  // The same frames on both lines, back to back
+  stim.align_lines();
+  stim.pad_line(1, stim.line_q[1].size() + urand(0, 3));
+  start = stim.line_q[0].size();
+  frames = 0;
+  messages = 0;
+  while (stim.line_q[0].size() - start < 5000) begin
+    rft_tb_frame frame;
+    int channel;
+    int count;
+    channel = urand(0, 1);
+    count = urand(1, RFT_MSGS_PER_FRAME_MAX);
+    frame = stim.incr_frame(channel);
+    for (int k = 0; k < count; k++) begin
+      int instrument;
+      int level;
+      bit side;
+      instrument = 12 * channel + urand(0, 11);
+      side = urand(0, 1);
+      level = urand(0, stim.gen_book[instrument][side].count - 1);
+      frame.add(stim.op_msg(RFT_OP_CHANGE, instrument, side, level,
+                            stim.gen_book[instrument][side].price[level], urand(1, 40),
+                            k == count - 1 || urand(0, 3) == 0));
+    end
+    void'(stim.queue_frame(0, frame));
+    void'(stim.queue_frame(1, frame));
+    frames++;
+    messages += count;
+  end
+  wait_quiet();
+
+  // Nothing lost or coalesced
+  reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_JOB), jobs);
+  reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_COALESCED), coalesced);
+  $display("COALESCED %s seed=%0d build=%s %0d of %0d jobs coalesced, %0d frames, %0d messages",
+           test_name, seed, BUILD_NAME, coalesced, jobs, frames, messages);
+  foreach (LINE_RATE_ZERO[i]) begin
+    reg_read(16'(RFT_REG_COUNTER_BASE + 4 * LINE_RATE_ZERO[i]), data);
+    if (data != 0) fail($sformatf("counter %0d is %0d at line rate", LINE_RATE_ZERO[i], data));
+  end
+  for (int c = 0; c < 2; c++) begin
+    reg_read(16'(RFT_REG_SEQ_BASE + 16 * c), data);
+    if (data != stim.next_seq[c])
+      fail($sformatf("SEQ_EXPECTED[%0d] %0d, %0d sent", c, data, stim.next_seq[c]));
+  end
+
+  // The model's books against the generator's beyond the usual instruments
+  for (int i = USED_INSTRUMENTS; i < EVENT_INSTRUMENTS; i++) begin
+    for (int side = 0; side < 2; side++) begin
+      rft_row_t row;
+      model_sync();
+      row = model.book(i, side[0]);
+      for (int k = 0; k < RFT_LEVELS_MAX; k++)
+      if (row[k].quantity != 32'(stim.gen_book[i][side].quantity[k]) ||
+          (row[k].quantity != 0 && row[k].price != 32'(stim.gen_book[i][side].price[k])))
+        fail($sformatf("model book %0d/%0d level %0d differs from the generator", i, side, k));
+    end
+  end
+  check_all();
+endtask
+
 // Decisions held back by order entry: the queue drops, notifications coalesce, retracts wait
 task automatic test_backpressure();
   configure(1);
@@ -1580,6 +1678,7 @@ task automatic run_test(string name);
     "replay256": test_replay256();
     "snapshot_cases": test_snapshot_cases();
     "line_rate": test_line_rate();
+    "line_rate_events": test_line_rate_events();
     "backpressure": test_backpressure();
     "ecc_single": test_ecc_single();
     "ecc_double": test_ecc_double();

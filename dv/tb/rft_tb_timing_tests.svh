@@ -723,6 +723,139 @@ task automatic test_rollback_tready();
   check_all();
 endtask
 
+// Line B's frame of three sequences ends bad by its MAC flag, and its next frame follows back
+// to back with count more sequences and ends good. Line A starts the good copy of the three
+// offset cycles after B's bad frame and, back to back, a copy of the count sequences with other
+// quantities that ends bad. B's second frame is classified while its rollback has left E at the
+// first sequence, so it is staged as ahead. With A 38 cycles behind and 12 messages, A applies
+// the first two of the count before B's frame ends good, and A's bad end must then redo B's
+// copies of them. Whatever the offset, the books afterwards are those of B's good frames.
+int staged_rounds = 0;
+int staged_failed = 0;
+
+task automatic staged_redo_setup();
+  configure(1);
+  reg_write(RFT_REG_DURATION_LIMIT, 4000);
+  reg_write(RFT_REG_GAP_TIMEOUT, 100000);
+  start_books();
+
+  // One message first, so that E = C = 1001 on channel 0
+  stim.queue_event(0, 1);
+  wait_quiet();
+endtask
+
+// Sequences, gap timer, staleness and top of book of channel 0 against the generator and the
+// model. Returns 0 on the first mismatch.
+task automatic staged_redo_check(string what, output bit ok);
+  bit [31:0] data;
+  bit [31:0] expected[4];
+  int errors_before;
+  errors_before = errors;
+  model_sync();
+  model.seq_state(0, expected[0], expected[1], expected[2], expected[3]);
+  if (expected[0] != stim.next_seq[0] || expected[1] != stim.next_seq[0])
+    fail($sformatf("%s: model E %0d C %0d, the good frames end at %0d", what, expected[0],
+                   expected[1], stim.next_seq[0] - 1));
+  if (model.gap_running[0] || model.counter(RFT_CNT_EXPIRY) != 0)
+    fail($sformatf("%s: model gap timer running %0d, %0d expiries", what, model.gap_running[0],
+                   model.counter(RFT_CNT_EXPIRY)));
+  for (int i = 0; i < 4; i++)
+  if (model.is_stale(i)) fail($sformatf("%s: model instrument %0d stale", what, i));
+  check_generator();
+
+  reg_read(16'(RFT_REG_SEQ_BASE), data);
+  if (data != stim.next_seq[0])
+    fail($sformatf("%s: SEQ_EXPECTED %0d, expected %0d", what, data, stim.next_seq[0]));
+  reg_read(16'(RFT_REG_SEQ_BASE + 4), data);
+  if (data != stim.next_seq[0])
+    fail($sformatf("%s: SEQ_COMMIT %0d, expected %0d", what, data, stim.next_seq[0]));
+  reg_read(RFT_REG_CHANNEL_STATE, data);
+  if (data[4]) fail($sformatf("%s: gap timer of channel 0 running", what));
+  reg_read(16'(RFT_REG_COUNTER_BASE + 4 * RFT_CNT_EXPIRY), data);
+  if (data != 0) fail($sformatf("%s: %0d gap expiries", what, data));
+  reg_read(RFT_REG_STALE_BASE, data);
+  if (data[3:0] != 0) fail($sformatf("%s: STALE[0] %h", what, data));
+  for (int i = 0; i < 4; i++) begin
+    for (int side = 0; side < 2; side++) begin
+      rft_row_t row;
+      bit [31:0] price;
+      bit [31:0] quantity;
+      row = model.book(i, side[0]);
+      reg_write(RFT_REG_TOB_SELECT, 32'(i) | 32'(side) << 8);
+      reg_read(RFT_REG_TOB_PRICE, price);
+      reg_read(RFT_REG_TOB_QUANTITY, quantity);
+      if (quantity != row[0].quantity || (quantity != 0 && price != row[0].price))
+        fail($sformatf("%s: book %0d side %0d top %0d x %0d, model %0d x %0d", what, i, side,
+                       $signed(price), quantity, $signed(row[0].price), row[0].quantity));
+    end
+  end
+  ok = (errors == errors_before);
+endtask
+
+task automatic staged_redo_round(int offset, int count);
+  rft_tb_frame first;
+  rft_tb_frame first_bad;
+  rft_tb_frame second;
+  rft_tb_frame second_bad;
+  rft_tb_sent rec[4];
+  bit mac_bad;
+  bit ok;
+  int base;
+  bit [31:0] start_seq;
+  string what;
+
+  start_seq = stim.next_seq[0];
+  what = $sformatf("offset %0d, %0d messages, E %0d", offset, count, start_seq);
+  first = plain_frame(0);
+  for (int k = 0; k < 3; k++) first.add(stim.gen_random_op(urand(0, 3), k == 2));
+  first_bad = spoiled_copy(first, 3, mac_bad);
+  first_bad.checksum_mode = first.checksum_mode;
+  second = plain_frame(0);
+  for (int k = 0; k < count; k++)
+  second.add(stim.gen_random_op(urand(0, 3), k == count - 1 || urand(0, 3) == 0));
+  second_bad = spoiled_copy(second, count, mac_bad);
+
+  stim.align_lines();
+  base = stim.line_q[0].size();
+  rec[0] = place_frame(1, base, first_bad, 1);
+  rec[1] = stim.queue_frame(1, second);
+  rec[2] = place_frame(0, base + offset, first);
+  rec[3] = stim.queue_frame(0, second_bad, mac_bad);
+  wait_lines();
+  wait_quiet();
+
+  // Both lines ran back to back
+  if (rec[1].first_cycle != rec[0].first_cycle + last_beat(3) + 1 ||
+      rec[3].first_cycle != rec[2].first_cycle + last_beat(3) + 1 ||
+      rec[2].first_cycle - rec[0].first_cycle != offset)
+    fail($sformatf("%s: frames started at %0d, %0d, %0d and %0d", what, rec[0].first_cycle,
+                   rec[1].first_cycle, rec[2].first_cycle, rec[3].first_cycle));
+  staged_rounds++;
+  staged_redo_check(what, ok);
+  if (verbose || !ok)
+    $display("STAGED %s seed=%0d build=%s %s: B's bad end at %0d, B's good end at %0d, A's bad end at %0d, %s",
+             test_name, seed, BUILD_NAME, what, rec[0].first_cycle + last_beat(3),
+             rec[1].first_cycle + last_beat(count), rec[3].first_cycle + last_beat(count),
+             ok ? "passed" : "failed");
+
+  // A broken channel is started afresh for the next round
+  if (!ok) begin
+    staged_failed++;
+    reset_block(4);
+    staged_redo_setup();
+  end
+endtask
+
+task automatic test_staged_redo();
+  staged_redo_setup();
+  staged_redo_round(38, 12);
+  for (int offset = 20; offset <= 50; offset++)
+    for (int count = 6; count <= 16; count++) staged_redo_round(offset, count);
+  $display("STAGED %s seed=%0d build=%s %0d of %0d rounds failed", test_name, seed, BUILD_NAME,
+           staged_failed, staged_rounds);
+  check_all();
+endtask
+
 task automatic run_timing_test(string name, output bit handled);
   handled = 1;
   case (name)
@@ -730,6 +863,7 @@ task automatic run_timing_test(string name, output bit handled);
     "bad_end_pair": test_bad_end_pair();
     "threshold_rollback": test_threshold_rollback();
     "rollback_tready": test_rollback_tready();
+    "staged_redo": test_staged_redo();
     default: handled = 0;
   endcase
 endtask
