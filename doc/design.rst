@@ -162,6 +162,10 @@ The drain engine issues no read while the register is full, and
 ``drain_pending`` includes the register. ``rft_arb`` then classifies the entry
 like any window entry, so in the case of the interface specification line B's
 1004 and 1005 become shadows and the rollback of line A's frame applies them.
+Entries enter at one per cycle from the second cycle after their frame's good
+end, and at most one per two cycles while they go to the register. When
+another frame's bad end comes before the last of them, the rest enter after
+the rollback, so they are applied after it instead of being redone by it.
 
 Entries without the bit were found ahead by a forward walk or a drain after
 their frame had ended good. They are written to their slot even when E has
