@@ -1140,7 +1140,9 @@ shadow or an apply. The message enters the window 4 cycles after its frame's
 ``tlast`` beat, or 3 cycles after its own classification if that is later,
 and every message classified 2 or more cycles after it enters finds it
 there. Entries enter at one per cycle for both lines together, the lines
-taking turns, so each entry waiting ahead of it adds a cycle. For example,
+taking turns, and at most one per two cycles while they go back to the
+classifier, so each entry waiting ahead of it adds one or two cycles. An
+entry that waits out a rollback enters after it. For example,
 with both lines otherwise idle, line B's copy of the first of several ahead
 messages in a good frame of line A finds it in the window when it completes
 3 or more cycles after A's ``tlast`` beat, because a message is classified
