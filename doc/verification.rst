@@ -1293,3 +1293,34 @@ induction gives as well, and the depth is now 20 for both tasks.
 At depth 20 both tasks fail in the base case on the copy, on
 ``definition_at_issue`` at step 15 (calendar) and step 17 (ratio), and both
 pass on the unchanged RTL, each in about 5 s on its own.
+
+Test plan
+---------
+
+Each line names a test or a check of the top-level testbench and what it
+must show.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test or check
+     - what it checks
+   * - ``tob_ecc``
+     - bit flips in the top-of-book copy, read through ``TOB_PRICE`` and
+       ``TOB_QUANTITY``. A single error reads right, counts once in counter
+       20 and is rewritten, so a second flip at another bit of the word is
+       corrected again. A double error counts in counter 21, makes the
+       instrument stale with F at C - 1 and its spreads invalid, is not
+       counted again while the instrument is stale, and a snapshot recovers it
+
+Run records
+-----------
+
+``tob_ecc 1`` was run on the calendar build with the RTL of cb0a72f, before
+any change to the top-of-book copy (``make -C dv/tb build run`` with a
+one-line list). It fails with 257 errors, the first being ``single flip at
+bit 18 of instrument 7 side 1: counter 20 is 0, model 1``. Counter 20 never
+moves, the word is not rewritten, so the second flip at bit 7 of the same
+word reads 1031 x 262284 where the model has 1031 x 12 and is not counted
+either. The testbench prints only the first 20 errors, and all of them come
+from the rounds of single flips.

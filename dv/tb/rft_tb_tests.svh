@@ -1171,6 +1171,146 @@ task automatic test_ecc_decision_in_flight();
   check_all();
 endtask
 
+// Bit flips in the top-of-book copy, which only TOB_PRICE and TOB_QUANTITY read
+task automatic flip_tob(bit side, int instrument, int position);
+`ifdef RFT_TB_NETLIST
+  fail("top-of-book bit flips need the RTL book, not a netlist");
+`else
+  if (side) u_dut.u_book.u_tob.u_ask.flip(instrument, position);
+  else u_dut.u_book.u_tob.u_bid.flip(instrument, position);
+`endif
+  if (verbose)
+    $display("[%0d] flip top of book side %0d instrument %0d bit %0d", now, side, instrument,
+             position);
+endtask
+
+task automatic read_tob(int instrument, bit side, output bit [31:0] price,
+                        output bit [31:0] quantity);
+  reg_write(RFT_REG_TOB_SELECT, 32'(instrument) | 32'(side) << 8);
+  reg_read(RFT_REG_TOB_PRICE, price);
+  reg_read(RFT_REG_TOB_QUANTITY, quantity);
+endtask
+
+task automatic check_tob(int instrument, bit side, string what);
+  bit [31:0] price;
+  bit [31:0] quantity;
+  rft_row_t row;
+  read_tob(instrument, side, price, quantity);
+  model_sync();
+  row = model.book(instrument, side);
+  if (model.is_stale(instrument))
+    fail($sformatf("%s: instrument %0d stale in the model", what, instrument));
+  else if (quantity != row[0].quantity || (quantity != 0 && price != row[0].price))
+    fail($sformatf(
+         "%s: top of book %0d side %0d reads %0d x %0d, model %0d x %0d",
+         what,
+         instrument,
+         side,
+         $signed(
+             price
+         ),
+         quantity,
+         $signed(
+             row[0].price
+         ),
+         row[0].quantity
+         ));
+endtask
+
+// The other leg of an enabled spread that has the instrument as a leg
+function automatic int other_leg(int instrument);
+  for (int s = 0; s < USED_SPREADS; s++) begin
+    if (!spread_enable[s]) continue;
+    if (model.leg_instrument(s, 0) == instrument) return model.leg_instrument(s, 1);
+    if (model.leg_instrument(s, 1) == instrument) return model.leg_instrument(s, 0);
+  end
+  return -1;
+endfunction
+
+// Errors in the top-of-book copy, found by register reads of TOB_PRICE and TOB_QUANTITY
+task automatic test_tob_ecc();
+  int legs[6] = '{0, 1, 3, 5, 8, 13};
+  configure(1);
+  start_books();
+
+  // A single flip reads right and is counted once. The word is rewritten, so a second flip
+  // at another bit of it is a single error again.
+  for (int round = 0; round < 12; round++) begin
+    int row;
+    bit side;
+    int first;
+    int second;
+    row   = urand(0, USED_INSTRUMENTS - 1);
+    side  = urand(0, 1);
+    first = ecc_bit(round % 3);
+    do second = ecc_bit(urand(0, 2)); while (second == first);
+    flip_tob(side, row, first);
+    check_tob(row, side, $sformatf("single flip at bit %0d", first));
+    model.ecc_corrected(row);
+    expect_counter(RFT_CNT_ECC_CORRECTED, $sformatf(
+                   "single flip at bit %0d of instrument %0d side %0d", first, row, side));
+    flip_tob(side, row, second);
+    check_tob(row, side, $sformatf("second single flip at bit %0d", second));
+    model.ecc_corrected(row);
+    expect_counter(RFT_CNT_ECC_CORRECTED, $sformatf(
+                   "second single flip at bit %0d of instrument %0d side %0d", second, row, side
+                   ));
+    expect_counter(RFT_CNT_ECC_UNCORRECTED, $sformatf(
+                   "second single flip at bit %0d of instrument %0d side %0d", second, row, side
+                   ));
+  end
+  check_books();
+
+  // A double flip makes the instrument stale, raises F and republishes its spreads invalid.
+  // Later reads of the stale instrument are ignored, and a snapshot recovers it.
+  for (int round = 0; round < 6; round++) begin
+    int row;
+    int other;
+    bit side;
+    int first;
+    int second;
+    int decided;
+    bit [31:0] price;
+    bit [31:0] quantity;
+    row  = legs[round];
+    side = urand(0, 1);
+    double_bits(first, second);
+    flip_tob(side, row, first);
+    flip_tob(side, row, second);
+    read_tob(row, side, price, quantity);
+    model_sync();
+    model.ecc_uncorrectable(row);
+    expect_counter(RFT_CNT_ECC_UNCORRECTED, $sformatf(
+                   "double flip at bits %0d and %0d of instrument %0d side %0d", first, second,
+                   row, side));
+    expect_counter(RFT_CNT_ECC_CORRECTED, $sformatf("double flip of instrument %0d", row));
+    wait_quiet();
+    check_books();
+    check_sequences();
+    check_ladders();
+
+    read_tob(row, side, price, quantity);
+    read_tob(row, !side, price, quantity);
+    expect_counter(RFT_CNT_ECC_UNCORRECTED, $sformatf("read of stale instrument %0d", row));
+    expect_counter(RFT_CNT_ECC_CORRECTED, $sformatf("read of stale instrument %0d", row));
+
+    other = other_leg(row);
+    decided = decisions.size();
+    send_trigger(other, urand(0, 1));
+    check_killed_job(row, decided, 0, $sformatf("double flip of top of book %0d", row));
+    check_ladders();
+
+    recover(row);
+    check_tob(row, 0, $sformatf("instrument %0d after its snapshot", row));
+    check_tob(row, 1, $sformatf("instrument %0d after its snapshot", row));
+    expect_counter(RFT_CNT_ECC_UNCORRECTED, $sformatf("instrument %0d after its snapshot", row));
+    expect_counter(RFT_CNT_ECC_CORRECTED, $sformatf("instrument %0d after its snapshot", row));
+    send_trigger(row, urand(0, 1));
+    check_ladders();
+  end
+  check_all();
+endtask
+
 // A gap on channel 0 expires while instrument 1 replays 256 buffered incrementals
 task automatic test_expiry_during_replay();
   int offsets[3] = '{40, 120, 200};
@@ -1584,6 +1724,7 @@ task automatic run_test(string name);
     "ecc_single": test_ecc_single();
     "ecc_double": test_ecc_double();
     "ecc_decision_in_flight": test_ecc_decision_in_flight();
+    "tob_ecc": test_tob_ecc();
     "expiry_during_replay": test_expiry_during_replay();
     "first_seq_high": test_first_seq_high();
     "retract_requeue": test_retract_requeue();
