@@ -397,6 +397,34 @@ counts it. In every other test a repeat fails.
    * - ratio (88 of 91 hit, 4 excluded)
      - the same three as the calendar build
 
+Decision latency
+----------------
+
+The testbench keeps a record of every event, with its cycle 0 (the cycle in
+which the beat carrying the last byte of its end-of-event message was
+accepted), the spreads that its messages touched, whether the test had set
+strict timing, and the first cycle from then on in which
+``m_axis_dec_tready`` was low. Tests set strict timing around events that
+they space out, so that each one's jobs find the array idle. At the end of the test, and at every
+reset, the events are matched with the decisions. A model decision belongs
+to the events of its spread that ended in the cycle in which the model made
+it, and each block decision takes, in order, the oldest model decision of
+its spread, direction and value that was made before it and is not taken
+yet. Only the decisions of strict-timing events take part in this match,
+so the decision of an earlier job cannot stand in for a late one.
+
+Every strict-timing event that the model answers and for which
+``m_axis_dec_tready`` stays high up to the bound must then have its first
+decision beat within 20 cycles of cycle 0 (24 in the ratio build). An
+event whose decision comes later, or never, fails the test, however long
+the delay. The figure line gives the worst of these first decisions and
+the number of events checked (``first_decision=14 (21 events)``). A second
+match over all events gives the worst latency of every decision that came
+within 100 cycles of its event, and that window limits only the figure.
+``fanout3`` and ``ratio_latency`` also check each decision of their
+events, and the rollback timing tests check the first decision of their
+offset events with ``check_first_decision``.
+
 Latency after a reset
 ---------------------
 
@@ -1305,6 +1333,11 @@ must show.
 
    * - test or check
      - what it checks
+   * - first-decision bound, every test
+     - every strict-timing event that the model answers, with
+       ``m_axis_dec_tready`` high up to the bound, has its first decision
+       beat within 20 cycles of cycle 0 (24 in the ratio build), and an event
+       without any decision fails as well (see "Decision latency")
    * - ``tob_ecc``
      - bit flips in the top-of-book copy, read through ``TOB_PRICE`` and
        ``TOB_QUANTITY``. A single error reads right, counts once in counter

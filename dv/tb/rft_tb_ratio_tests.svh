@@ -172,7 +172,8 @@ task automatic test_ratio_latency();
     // Buy and sell leave one beat apart
     for (int d = first_index; d < decisions.size(); d++) begin
       int latency;
-      latency = int'(decisions[d].cycle - trigger_cycle[decisions[d].spread]);
+      latency = int'(decisions[d].cycle -
+                     event_cycle_before(decisions[d].spread, decisions[d].cycle));
       if (latency > worst_own) worst_own = latency;
       if (latency > DECISION_BOUND + (d - first_index))
         fail($sformatf(

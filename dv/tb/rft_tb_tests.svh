@@ -553,7 +553,8 @@ task automatic test_fanout3();
       fail($sformatf("change of a leg in three spreads gave %0d decisions",
                      decisions.size() - first_index));
     for (int d = first_index; d < decisions.size(); d++)
-      if (decisions[d].cycle - trigger_cycle[decisions[d].spread] > DECISION_BOUND)
+      if (decisions[d].cycle - event_cycle_before(decisions[d].spread, decisions[d].cycle) >
+          DECISION_BOUND)
         fail($sformatf("decision %0d late", d));
   end
   check_all();

@@ -155,7 +155,9 @@ task automatic timed_probe();
   strict_timing = 0;
   if (decisions.size() > first_index) begin
     int latency;
-    latency = int'(decisions[first_index].cycle - trigger_cycle[decisions[first_index].spread]);
+    latency = int'(decisions[first_index].cycle - event_cycle_before(
+        decisions[first_index].spread, decisions[first_index].cycle
+    ));
     timing_bound_checks++;
     if (latency > timing_worst_first) timing_worst_first = latency;
   end

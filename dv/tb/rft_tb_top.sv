@@ -165,18 +165,26 @@ module rft_tb_top;
   bit strict_timing = 0;
   bit [63:0] event_mask[RFT_CHANNELS_MAX];
   bit seen_seq[longint];
-  longint trigger_cycle[RFT_SPREADS_MAX];
-  bit trigger_valid[RFT_SPREADS_MAX];
-  int trigger_event[RFT_SPREADS_MAX];
-  bit event_answered[int];
-  int event_count = 0;
   int worst_first = -1;
+  int events_enforced = 0;
   int worst_decision = -1;
   int worst_ladder = -1;
   int worst_retract = -1;
   int decisions_measured = 0;
   int ladders_measured = 0;
   int retracts_measured = 0;
+
+  // One record per end-of-event message, in order. tready_low is the first cycle from cycle 0
+  // on in which m_axis_dec_tready was low, -1 while it has stayed high.
+  typedef struct {
+    longint cycle;
+    bit [63:0] spreads;
+    bit strict;
+    longint tready_low;
+  } event_t;
+
+  event_t events[$];
+  int spread_events[RFT_SPREADS_MAX][$];
 
   // Order entry
   typedef struct {
@@ -366,17 +374,30 @@ module rft_tb_top;
     seen_seq[key] = 1;
     event_mask[rec.channel] |= spreads_of(int'(msg.instrument));
     if (msg.end_of_event) begin
-      event_count++;
+      event_t record;
+      record.cycle = now;
+      record.spreads = event_mask[rec.channel];
+      record.strict = strict_timing;
+      record.tready_low = -1;
       for (int s = 0; s < RFT_SPREADS_MAX; s++) begin
         if (event_mask[rec.channel][s]) begin
-          trigger_cycle[s] = now;
-          trigger_valid[s] = 1;
-          trigger_event[s] = event_count;
+          spread_events[s].push_back(events.size());
           if (strict_timing) start_poll(s);
         end
       end
+      events.push_back(record);
       event_mask[rec.channel] = 0;
     end
+  endfunction
+
+  // Cycle 0 of the latest event of a spread that ended before the given cycle, -1 if none
+  function automatic longint event_cycle_before(int spread, longint cycle);
+    for (int i = spread_events[spread].size() - 1; i >= 0; i--) begin
+      longint ended;
+      ended = events[spread_events[spread][i]].cycle;
+      if (ended < cycle) return ended;
+    end
+    return -1;
   endfunction
 
   function automatic void end_frame(int line, rft_tb_sent rec, bit good);
@@ -481,7 +502,6 @@ module rft_tb_top;
 
   function automatic void on_decision();
     decision_t dec;
-    int latency;
     dec.cycle = now;
     dec.spread = int'(dec_tdata[61:56]);
     dec.direction = dec_tdata[55];
@@ -500,21 +520,6 @@ module rft_tb_top;
       fail($sformatf("decision %0d carries retracted tag A %0d", dec.number, dec.tag_a));
     if (dec.tag_b != 0 && tag_retracted[1][dec.tag_b])
       fail($sformatf("decision %0d carries retracted tag B %0d", dec.number, dec.tag_b));
-    if (trigger_valid[dec.spread] && now - trigger_cycle[dec.spread] <= 100) begin
-      latency = int'(now - trigger_cycle[dec.spread]);
-      decisions_measured++;
-      if (latency > worst_decision) worst_decision = latency;
-
-      // The bound is on the first decision beat of an event
-      if (!event_answered.exists(trigger_event[dec.spread])) begin
-        event_answered[trigger_event[dec.spread]] = 1;
-        if (latency > worst_first) worst_first = latency;
-        if (strict_timing && tready_low_cycle < trigger_cycle[dec.spread] &&
-            latency > DECISION_BOUND)
-          fail($sformatf(
-               "first decision of an event (spread %0d) after %0d cycles", dec.spread, latency));
-      end
-    end
     if (verbose)
       $display(
           "[%0d] decision %0d spread %0d dir %0d price %0d qty %0d tags %0d/%0d",
@@ -752,7 +757,11 @@ module rft_tb_top;
       flush_cycle();
 
       // Outputs, the bounds hold only while order entry is ready
-      if (!dec_tready) tready_low_cycle = now;
+      if (!dec_tready) begin
+        tready_low_cycle = now;
+        for (int i = events.size() - 1; i >= 0 && events[i].tready_low < 0; i--)
+        events[i].tready_low = now;
+      end
       if (dec_tvalid && !dec_held && dec_tdata[63:62] == 2'd1) on_present();
       dec_held = dec_tvalid && !dec_tready;
       if (dec_tvalid && dec_tready) on_output();
@@ -1046,6 +1055,7 @@ module rft_tb_top;
   task automatic assert_reset();
     #0.3;
     rst_n = 0;
+    check_event_latency(1);
     for (int l = 0; l < LINES; l++) begin
       stim.line_q[l].delete();
       line_cur[l]   = idle_beat();
@@ -1078,7 +1088,6 @@ module rft_tb_top;
     notify_beats = 0;
     dec_held = 0;
     for (int s = 0; s < RFT_SPREADS_MAX; s++) begin
-      trigger_valid[s] = 0;
       notify_seen[s]   = 0;
       spread_enable[s] = 0;
       listed_enable[s] = 0;
@@ -1433,6 +1442,19 @@ module rft_tb_top;
     };
   endfunction
 
+  // A retract reaches only up to its bad end, because a later frame of the line can reuse the tag
+  function automatic bit cancelled_by_model(rft_model_decision_t decision);
+    foreach (model_retracts[r]) begin
+      bit [7:0] tag;
+      tag = model_retracts[r].line ? decision.tags.tag_b : decision.tags.tag_a;
+      if (tag == model_retracts[r].tag &&
+          serial_at_or_after(decision.number, model_retracts[r].first_decision) &&
+          !serial_at_or_after(decision.number, model_retracts[r].end_decision))
+        return 1;
+    end
+    return 0;
+  endfunction
+
   // Tags of a block decision against the model decision that it matched. A line whose open frame
   // delivered a message of the job's event must carry that frame's tag while the frame has not
   // ended in the block, which is until two cycles after its tlast beat. Any other tag is zero or
@@ -1491,22 +1513,11 @@ module rft_tb_top;
     model.take_decision_records(records);
     foreach (records[i]) model_decisions.push_back(records[i]);
 
-    // Model decisions that order entry keeps. A retract reaches only up to its bad end, because
-    // a later frame of the line can reuse the tag.
+    // Model decisions that order entry keeps
     foreach (model_decisions[i]) begin
       bit cancelled;
       int index;
-      cancelled = 0;
-      foreach (model_retracts[r]) begin
-        bit [7:0] tag;
-        tag = model_retracts[r].line ? model_decisions[i].tags.tag_b : model_decisions[i].tags.tag_a;
-        if (tag == model_retracts[r].tag && serial_at_or_after(
-                model_decisions[i].number, model_retracts[r].first_decision
-            ) && !serial_at_or_after(
-                model_decisions[i].number, model_retracts[r].end_decision
-            ))
-          cancelled = 1;
-      end
+      cancelled = cancelled_by_model(model_decisions[i]);
       if (verbose)
         $display(
             "[%0d] model decision %0d job %0d event %0d %s tags %0d/%0d%s",
@@ -1644,6 +1655,115 @@ module rft_tb_top;
       $display("REPEATS %s seed=%0d: %0d decisions taken as repeats after a journal-full kill",
                test_name, seed, repeats);
   endtask
+
+  // Decision latency of every event since the reset. A kept model decision belongs to the
+  // events of its spread that ended in the cycle in which the model made it. Each kept block
+  // decision takes, in order, the oldest such model decision of its spread, direction and value
+  // that is not taken yet and was made before it. The first pass takes every event's decisions
+  // and gives the figure of every decision, within 100 cycles of its event. The second takes
+  // only those of strict-timing events, so that no other job's decision can stand in for them.
+  // A strict-timing event that the model answers, with m_axis_dec_tready high from its cycle 0
+  // to the bound, fails when its first decision is late or missing. Called at the end of a test
+  // and at a reset, where an event whose bound has not passed yet is left out.
+  function automatic void check_event_latency(bit at_reset);
+    rft_model_decision_t records[$];
+    rft_model_retract_t retracts[$];
+    bit [63:0] kept_beat[2*RFT_SPREADS_MAX][$];
+    longint kept_made[2*RFT_SPREADS_MAX][$];
+    int at_cycle[longint][$];
+    longint first[$];
+    bit answered[$];
+    longint offset;
+
+    model_sync();
+    model.take_decision_records(records);
+    foreach (records[i]) model_decisions.push_back(records[i]);
+    model.take_retracts(retracts);
+    foreach (retracts[i]) model_retracts.push_back(retracts[i]);
+    offset = now - longint'(model.now);
+
+    foreach (events[e]) begin
+      at_cycle[events[e].cycle].push_back(e);
+      first.push_back(-1);
+      answered.push_back(0);
+    end
+
+    // Kept model decisions and the events that they answer
+    foreach (model_decisions[i]) begin
+      int index;
+      longint made;
+      if (cancelled_by_model(model_decisions[i])) continue;
+      index = 2 * int'(model_decisions[i].spread) + int'(model_decisions[i].direction);
+      made = longint'(model_decisions[i].made) + offset;
+      if (!at_cycle.exists(made)) continue;
+      foreach (at_cycle[made][k])
+      if (events[at_cycle[made][k]].spreads[model_decisions[i].spread])
+        answered[at_cycle[made][k]] = 1;
+      kept_beat[index].push_back(model.decision_beat(model_decisions[i]));
+      kept_made[index].push_back(made);
+    end
+
+    for (int pass = 0; pass < 2; pass++) begin
+      bit taken[2*RFT_SPREADS_MAX][$];
+      foreach (kept_beat[index]) foreach (kept_beat[index][m]) taken[index].push_back(0);
+      foreach (decisions[d]) begin
+        int index;
+        bit owned;
+        longint made;
+        if (decisions[d].cancelled) continue;
+        index = 2 * decisions[d].spread + int'(decisions[d].direction);
+        owned = 0;
+        for (int m = 0; m < kept_beat[index].size() && !owned; m++) begin
+          made = kept_made[index][m];
+          if (made >= decisions[d].cycle) break;
+          if (taken[index][m] || kept_beat[index][m] != decision_key(decisions[d])) continue;
+          foreach (at_cycle[made][k]) begin
+            int e;
+            e = at_cycle[made][k];
+            if (!events[e].spreads[decisions[d].spread] || (pass == 1 && !events[e].strict))
+              continue;
+            owned = 1;
+            if (pass == 1 && (first[e] < 0 || decisions[d].cycle < first[e]))
+              first[e] = decisions[d].cycle;
+          end
+          taken[index][m] = owned;
+        end
+        if (pass == 0 && owned && decisions[d].cycle - made <= 100) begin
+          decisions_measured++;
+          if (int'(decisions[d].cycle - made) > worst_decision)
+            worst_decision = int'(decisions[d].cycle - made);
+        end
+      end
+    end
+
+    // The bound on the first decision beat of each strict-timing event
+    foreach (events[e]) begin
+      longint bound_cycle;
+      int latency;
+      bound_cycle = events[e].cycle + DECISION_BOUND;
+      if (verbose && events[e].strict)
+        $display("[%0d] event ending at %0d spreads %h answered %0d tready low %0d first %0d", now,
+                 events[e].cycle, events[e].spreads, answered[e], events[e].tready_low, first[e]);
+      if (!events[e].strict || !answered[e]) continue;
+      if (events[e].tready_low >= 0 && events[e].tready_low <= bound_cycle) continue;
+      if (at_reset && bound_cycle >= now) continue;
+      events_enforced++;
+      if (first[e] < 0) begin
+        fail($sformatf("event ending at cycle %0d (spreads %h) has no decision, the model has one",
+                       events[e].cycle, events[e].spreads));
+        continue;
+      end
+      latency = int'(first[e] - events[e].cycle);
+      if (latency > worst_first) worst_first = latency;
+      if (latency > DECISION_BOUND)
+        fail($sformatf(
+             "first decision of the event ending at cycle %0d (spreads %h) after %0d cycles",
+             events[e].cycle, events[e].spreads, latency));
+    end
+
+    events.delete();
+    foreach (spread_events[s]) spread_events[s].delete();
+  endfunction
 
   localparam int LINE_RATE_ZERO[3] = '{RFT_CNT_OVERFLOW_A, RFT_CNT_OVERFLOW_B, RFT_CNT_COALESCED};
 
@@ -1798,8 +1918,10 @@ module rft_tb_top;
       if (!handled) run_timing_test(test_name, handled);
       if (!handled) run_test(test_name);
     end
-    $write("WORST %s seed=%0d build=%s first_decision=%0d decision=%0d (%0d measured) ", test_name,
-           seed, BUILD_NAME, worst_first, worst_decision, decisions_measured);
+    check_event_latency(0);
+    $write("WORST %s seed=%0d build=%s first_decision=%0d (%0d events) ", test_name, seed,
+           BUILD_NAME, worst_first, events_enforced);
+    $write("decision=%0d (%0d measured) ", worst_decision, decisions_measured);
     $display("ladder=%0d (%0d measured) retract=%0d (%0d measured)", worst_ladder,
              ladders_measured, worst_retract, retracts_measured);
     if (stim.errors > 0) fail(stim.first_error);
