@@ -404,9 +404,10 @@ The testbench keeps a record of every event, with its cycle 0 (the cycle in
 which the beat carrying the last byte of its end-of-event message was
 accepted), the spreads that its messages touched, whether the test had set
 strict timing, and the first cycle from then on in which
-``m_axis_dec_tready`` was low. Tests set strict timing around events that
-they space out, so that each one's jobs find the array idle. At the end of the test, and at every
-reset, the events are matched with the decisions. A model decision belongs
+``m_axis_dec_tready`` was low. Tests set strict timing around frames that
+they space out, so that every frame finds the array idle. At the end of the
+test, and at every reset, the events are matched with the decisions. A
+model decision belongs
 to the events of its spread that ended in the cycle in which the model made
 it, and each block decision takes, in order, the oldest model decision of
 its spread, direction and value that was made before it and is not taken
@@ -418,12 +419,12 @@ Every strict-timing event that the model answers and for which
 decision beat within 20 cycles of cycle 0 (24 in the ratio build). An
 event whose decision comes later, or never, fails the test, however long
 the delay. The figure line gives the worst of these first decisions and
-the number of events checked (``first_decision=14 (21 events)``). A second
-match over all events gives the worst latency of every decision that came
+the number of events checked (``first_decision=14 (21 events)``). Another
+match, over all events, gives the worst latency of every decision that came
 within 100 cycles of its event, and that window limits only the figure.
 ``fanout3`` and ``ratio_latency`` also check each decision of their
-events, and the rollback timing tests check the first decision of their
-offset events with ``check_first_decision``.
+events, and ``bad_end_offset`` checks the first decision of each offset
+event with ``check_first_decision``.
 
 Latency after a reset
 ---------------------
@@ -1357,3 +1358,81 @@ moves, the word is not rewritten, so the second flip at bit 7 of the same
 word reads 1031 x 262284 where the model has 1031 x 12 and is not counted
 either. The testbench prints only the first 20 errors, and all of them come
 from the rounds of single flips.
+
+The first-decision bound of "Decision latency" was run at commit 70c22c2
+with seed 1 on both builds (``make -C dv/tb build run`` with each build's
+file list), on every test of the calendar and ratio lists that sets strict
+timing and on ``tag_reuse``, ``ladder_race`` and ``first_seq_high``. All of
+them pass. The table gives the worst first decision of the enforced events
+and, in parentheses, their number. ``tag_reuse``, ``ladder_race`` and
+``first_seq_high`` set no strict timing, so no event of theirs is enforced.
+
+.. list-table:: Enforced first decision, cycles after cycle 0 (events)
+   :header-rows: 1
+
+   * - test
+     - calendar build
+     - ratio build
+   * - ``startup``
+     - 14 (21)
+     - 16 (21)
+   * - ``book_ops``
+     - 14 (78)
+     - 16 (78)
+   * - ``ab_dup 1``
+     - 15 (14)
+     - 17 (14)
+   * - ``ab_dup 2``
+     - 14 (16)
+     - 16 (14)
+   * - ``event_span``
+     - 14 (16)
+     - 16 (16)
+   * - ``reset_mid``
+     - 14 (7)
+     - 16 (7)
+   * - ``stale_eoe``
+     - 14 (3)
+     - 16 (3)
+   * - ``fanout3``
+     - 14 (6)
+     - 16 (6)
+   * - ``seq_wrap``
+     - 15 (30)
+     - 17 (30)
+   * - ``ratio_crack``
+     - not listed
+     - 16 (65)
+   * - ``ratio_zero``
+     - not listed
+     - 16 (38)
+   * - ``ratio_latency``
+     - not listed
+     - 16 (48)
+   * - ``bad_end_offset``
+     - 14 (9)
+     - 16 (10)
+   * - ``bad_end_pair``
+     - 14 (9)
+     - 16 (7)
+   * - ``threshold_rollback``
+     - 14 (7)
+     - 16 (7)
+   * - ``rollback_tready``
+     - 14 (6)
+     - 16 (6)
+   * - ``tag_reuse``, ``ladder_race``, ``first_seq_high``
+     - none
+     - none
+
+To show that the bound catches a late block, we applied a deliberate test
+bug to a copy of commit 70c22c2, never to the product. In that copy
+``rft_dec`` sends every decision through its decision queue and lets it
+leave only after 120 cycles at the queue's head. ``startup 1`` on the
+calendar build of the copy fails with 21 errors, the first being ``first
+decision of the event ending at cycle 3794 (spreads 0000000000000007) after
+135 cycles``. The same command at 70c22c2 itself passes (``PASS startup
+seed=1``, first decision 14 cycles over 21 events). The same bug on a copy
+of cb0a72f, whose testbench had the window, fails ``startup 1`` with one
+error only (``first decision of an event (spread 1) after 58 cycles``),
+because a late decision was measured against a later event of its spread.
