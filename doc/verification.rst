@@ -397,6 +397,35 @@ counts it. In every other test a repeat fails.
    * - ratio (88 of 91 hit, 4 excluded)
      - the same three as the calendar build
 
+Decision latency
+----------------
+
+The testbench keeps a record of every event, with its cycle 0 (the cycle in
+which the beat carrying the last byte of its end-of-event message was
+accepted), the spreads that its messages touched, whether the test had set
+strict timing, and the first cycle from then on in which
+``m_axis_dec_tready`` was low. Tests set strict timing around frames that
+they space out, so that every frame finds the array idle. At the end of the
+test, and at every reset, the events are matched with the decisions. A
+model decision belongs
+to the events of its spread that ended in the cycle in which the model made
+it, and each block decision takes, in order, the oldest model decision of
+its spread, direction and value that was made before it and is not taken
+yet. Only the decisions of strict-timing events take part in this match,
+so the decision of an earlier job cannot stand in for a late one.
+
+Every strict-timing event that the model answers and for which
+``m_axis_dec_tready`` stays high up to the bound must then have its first
+decision beat within 20 cycles of cycle 0 (24 in the ratio build). An
+event whose decision comes later, or never, fails the test, however long
+the delay. The figure line gives the worst of these first decisions and
+the number of events checked (``first_decision=14 (21 events)``). Another
+match, over all events, gives the worst latency of every decision that came
+within 100 cycles of its event, and that window limits only the figure.
+``fanout3`` and ``ratio_latency`` also check each decision of their
+events, and ``bad_end_offset`` checks the first decision of each offset
+event with ``check_first_decision``.
+
 Latency after a reset
 ---------------------
 
@@ -1293,3 +1322,117 @@ induction gives as well, and the depth is now 20 for both tasks.
 At depth 20 both tasks fail in the base case on the copy, on
 ``definition_at_issue`` at step 15 (calendar) and step 17 (ratio), and both
 pass on the unchanged RTL, each in about 5 s on its own.
+
+Test plan
+---------
+
+Each line names a test or a check of the top-level testbench and what it
+must show.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test or check
+     - what it checks
+   * - first-decision bound, every test
+     - every strict-timing event that the model answers, with
+       ``m_axis_dec_tready`` high up to the bound, has its first decision
+       beat within 20 cycles of cycle 0 (24 in the ratio build), and an event
+       without any decision fails as well (see "Decision latency")
+   * - ``tob_ecc``
+     - bit flips in the top-of-book copy, read through ``TOB_PRICE`` and
+       ``TOB_QUANTITY``. A single error reads right, counts once in counter
+       20 and is rewritten, so a second flip at another bit of the word is
+       corrected again. A double error counts in counter 21, makes the
+       instrument stale with F at C - 1 and its spreads invalid, is not
+       counted again while the instrument is stale, and a snapshot recovers it
+
+Run records
+-----------
+
+``tob_ecc 1`` was run on the calendar build with the RTL of cb0a72f, before
+any change to the top-of-book copy (``make -C dv/tb build run`` with a
+one-line list). It fails with 257 errors, the first being ``single flip at
+bit 18 of instrument 7 side 1: counter 20 is 0, model 1``. Counter 20 never
+moves, the word is not rewritten, so the second flip at bit 7 of the same
+word reads 1031 x 262284 where the model has 1031 x 12 and is not counted
+either. The testbench prints only the first 20 errors, and all of them come
+from the rounds of single flips.
+
+The first-decision bound of "Decision latency" was run at commit 70c22c2
+with seed 1 on both builds (``make -C dv/tb build run`` with each build's
+file list), on every test of the calendar and ratio lists that sets strict
+timing and on ``tag_reuse``, ``ladder_race`` and ``first_seq_high``. All of
+them pass. The table gives the worst first decision of the enforced events
+and, in parentheses, their number. ``tag_reuse``, ``ladder_race`` and
+``first_seq_high`` set no strict timing, so no event of theirs is enforced.
+
+.. list-table:: Enforced first decision, cycles after cycle 0 (events)
+   :header-rows: 1
+
+   * - test
+     - calendar build
+     - ratio build
+   * - ``startup``
+     - 14 (21)
+     - 16 (21)
+   * - ``book_ops``
+     - 14 (78)
+     - 16 (78)
+   * - ``ab_dup 1``
+     - 15 (14)
+     - 17 (14)
+   * - ``ab_dup 2``
+     - 14 (16)
+     - 16 (14)
+   * - ``event_span``
+     - 14 (16)
+     - 16 (16)
+   * - ``reset_mid``
+     - 14 (7)
+     - 16 (7)
+   * - ``stale_eoe``
+     - 14 (3)
+     - 16 (3)
+   * - ``fanout3``
+     - 14 (6)
+     - 16 (6)
+   * - ``seq_wrap``
+     - 15 (30)
+     - 17 (30)
+   * - ``ratio_crack``
+     - not listed
+     - 16 (65)
+   * - ``ratio_zero``
+     - not listed
+     - 16 (38)
+   * - ``ratio_latency``
+     - not listed
+     - 16 (48)
+   * - ``bad_end_offset``
+     - 14 (9)
+     - 16 (10)
+   * - ``bad_end_pair``
+     - 14 (9)
+     - 16 (7)
+   * - ``threshold_rollback``
+     - 14 (7)
+     - 16 (7)
+   * - ``rollback_tready``
+     - 14 (6)
+     - 16 (6)
+   * - ``tag_reuse``, ``ladder_race``, ``first_seq_high``
+     - none
+     - none
+
+To show that the bound catches a late block, we applied a deliberate test
+bug to a copy of commit 70c22c2, never to the product. In that copy
+``rft_dec`` sends every decision through its decision queue and lets it
+leave only after 120 cycles at the queue's head. ``startup 1`` on the
+calendar build of the copy fails with 21 errors, the first being ``first
+decision of the event ending at cycle 3794 (spreads 0000000000000007) after
+135 cycles``. The same command at 70c22c2 itself passes (``PASS startup
+seed=1``, first decision 14 cycles over 21 events). The same bug on a copy
+of cb0a72f, whose testbench had the window, fails ``startup 1`` with one
+error only (``first decision of an event (spread 1) after 58 cycles``),
+because a late decision was measured against a later event of its spread.
