@@ -1077,7 +1077,12 @@ package rft_model_pkg;
             high_good[c] = frames[id].max_seq;
           has_high[c] = 1;
         end
-        foreach (mine[j]) window_insert(mine[j]);
+        // E may have reached a staged message through the other line's copy, which can still
+        // be rolled back, so such a message is classified again on its way into the window
+        foreach (mine[j]) begin
+          if (ch_started[c] && seq_le(mine[j].msg.seq, ch_e[c])) classify(mine[j], SOURCE_DRAIN);
+          else window_insert(mine[j]);
+        end
       end else if (line < 2) begin
         kill_frame(id);
       end

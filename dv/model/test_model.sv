@@ -1357,6 +1357,55 @@ module test_model;
   endfunction
 
 
+  // Line B's frame of 1001 to 1003 ends bad, and its next frame of 1004 to 1007 is staged while
+  // E is back at 1001. Line A's copies apply 1001 to 1005 before B's frame ends good, so B's 1004
+  // and 1005 become shadows there. A's frame ends bad, and its rollback applies them.
+  function automatic void test_staged_redo();
+    byte unsigned first[$];
+    byte unsigned first_bad[$];
+    byte unsigned second[$];
+    byte unsigned second_bad[$];
+    byte unsigned f[$];
+    rft_model_frame_t r[4];
+    bit [31:0] e, c, fl, rw;
+    setup(RFT_CFG_CALENDAR);
+    snapshot(1, 1000, '{100}, '{5}, '{}, '{});
+    for (int k = 0; k < 3; k++) begin
+      add_msg(first, 1, k == 2, 0, 1 + k, 1, 1001 + k, 99 - k, 1);
+      add_msg(first_bad, 1, k == 2, 0, 1 + k, 1, 1001 + k, 99 - k, 51);
+    end
+    for (int k = 0; k < 4; k++) begin
+      add_msg(second, 1, k == 3, 0, 4 + k, 1, 1004 + k, 96 - k, 2);
+      add_msg(second_bad, 1, k == 3, 0, 4 + k, 1, 1004 + k, 96 - k, 52);
+    end
+    r[0] = send(1, first_bad, 1);
+    build(f, PORT_INCR, second);
+    r[1] = open_frame(1, f);
+    deliver(1, r[1]);
+    m.tick(1);
+    m.seq_state(0, e, c, fl, rw);
+    check("B's second frame is staged while E is back at 1001", e == 1001 &&
+          m.counter(RFT_CNT_AHEAD) == 4);
+    r[2] = send(0, first);
+    build(f, PORT_INCR, second_bad);
+    r[3] = open_frame(0, f);
+    m.message(0, r[3].tag, 0, r[3].msgs[0]);
+    m.message(0, r[3].tag, 0, r[3].msgs[1]);
+    close_frame(1, r[1]);
+    m.seq_state(0, e, c, fl, rw);
+    check("B's staged 1004 and 1005 become shadows at its good end", e == 1008 && c == 1004 &&
+          m.counter(RFT_CNT_SHADOW) == 2);
+    m.message(0, r[3].tag, 0, r[3].msgs[2]);
+    m.message(0, r[3].tag, 0, r[3].msgs[3]);
+    r[3].good = 0;
+    close_frame(0, r[3]);
+    m.seq_state(0, e, c, fl, rw);
+    result = e == 1008 && c == 1008 && m.counter(RFT_CNT_ROLLBACK) == 2;
+    result &= row_is(m.book(1, 0), '{100, 99, 98, 97, 96, 95, 94, 93},
+                     '{5, 1, 1, 1, 2, 2, 2, 2});
+    check("A's bad end redoes B's shadows of 1004 and 1005", result);
+  endfunction
+
   // A tag still held in the journal costs the frame of the oldest entry, and
   // an expiry without a good sequence at or above E changes nothing
   function automatic void test_tag_reuse();
@@ -1530,6 +1579,7 @@ module test_model;
     test_limits();
     test_replay_rollback();
     test_verdict_cycle();
+    test_staged_redo();
     test_tag_reuse();
     for (int seed = 1; seed <= 4; seed++) test_random_ladders(seed, 500);
     for (int seed = 1; seed <= 40; seed++) test_random(seed, 60);
