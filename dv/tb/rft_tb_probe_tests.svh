@@ -372,6 +372,88 @@ task automatic test_fault_mix(int count);
   check_all();
 endtask
 
+// Long random traffic in which either line's copy of a frame can end bad. Both lines carry the
+// same frames of 1 to 16 messages on random channels, each line back to back but for short
+// idle gaps, and the lag of line A behind line B drifts between -60 and 60 cycles. A quarter of
+// the frames end bad on line A and a quarter on line B, with spoiled quantities and the MAC flag
+// or a bad checksum, and the other copy is good. So the bad copy of one frame meets the good
+// copies of its neighbours on both lines, before and after their own bad ends.
+task automatic test_bad_both_long(int count);
+  int lag;
+  int bad_ends[2];
+  configure(1);
+  reg_write(RFT_REG_DURATION_LIMIT, 1000);
+  start_books();
+  dec_backpressure = 20;
+  ladder_backpressure = 20;
+  lag = urand(-60, 60);
+  bad_ends = '{0, 0};
+  for (int f = 0; f < count; f++) begin
+    rft_tb_frame source;
+    rft_tb_frame copy[2];
+    bit mac_bad[2];
+    int channel;
+    int messages;
+    int bad_line;
+    int first_beat[2];
+
+    channel  = (urand(0, 1) == 0) ? urand(0, 3) : int'(f % 4);
+    messages = urand(1, 16);
+    source   = stim.incr_frame(channel);
+    for (int k = 0; k < messages; k++)
+    source.add(stim.gen_random_op(4 * channel + urand(0, 3), k == messages - 1 || urand(0, 3) == 0));
+    bad_line = urand(-2, 1);
+    for (int line = 0; line < 2; line++) begin
+      mac_bad[line] = 0;
+      copy[line] = source;
+      if (line == bad_line) begin
+        copy[line] = spoiled_copy(source, urand(1, messages), mac_bad[line]);
+        bad_ends[line]++;
+      end
+    end
+
+    // Line A starts lag beats after line B, unless it is still busy
+    lag += urand(-6, 6);
+    if (lag < -60) lag = -60;
+    if (lag > 60) lag = 60;
+    first_beat[1] = stim.line_q[1].size() + urand(0, 3);
+    first_beat[0] = first_beat[1] + lag;
+    if (first_beat[0] < stim.line_q[0].size()) begin
+      first_beat[1] += stim.line_q[0].size() - first_beat[0];
+      first_beat[0] = stim.line_q[0].size();
+    end
+    for (int line = 0; line < 2; line++)
+      void'(place_frame(line, first_beat[line], copy[line], mac_bad[line]));
+
+    // Ladder reads in the background, and a short stimulus queue
+    if (urand(0, 3) == 0) begin
+      ladder_read_t read;
+      read.id = ladder_next_id++;
+      read.spread = urand(0, USED_SPREADS - 1);
+      read.kind = urand(0, 7);
+      read.issue_cycle = 0;
+      ladder_todo.push_back(read);
+    end
+    while (stim.line_q[0].size() > 200 && stim.line_q[1].size() > 200) @(posedge clk);
+
+    // Sequence registers now and then, so that a channel that stops is found where it stopped
+    if (f % 100 == 99) begin
+      int errors_before;
+      errors_before = errors;
+      wait_quiet();
+      check_sequences();
+      if (errors != errors_before)
+        $display("FAULTS %s seed=%0d: sequences differ from the model after frame %0d", test_name,
+                 seed, f);
+    end
+  end
+  ladder_done.delete();
+  $display("FAULTS %s seed=%0d: %0d frames, %0d bad on line A, %0d bad on line B", test_name,
+           seed, count, bad_ends[0], bad_ends[1]);
+  dec_backpressure = 0;
+  check_all();
+endtask
+
 // Instrument 1 is stale with buffered messages in open frames, and a snapshot from before them
 // converts them in the journal. The replay is then given up while line A's frame still holds
 // the first converted entry: in round 0 line B's frame with the second one ends bad and the
@@ -532,6 +614,7 @@ task automatic run_probe_test(string name, output bit handled);
     "bad_copy_storm": test_bad_copy_storm();
     "converted_retire": test_converted_retire();
     "squash_good": test_squash_good();
+    "bad_both_long": test_bad_both_long(2000);
     "fault_mix": begin
       int count;
       if (!$value$plusargs("COUNT=%d", count)) count = 3000;

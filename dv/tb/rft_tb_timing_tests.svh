@@ -732,6 +732,7 @@ endtask
 // copies of them. Whatever the offset, the books afterwards are those of B's good frames.
 int staged_rounds = 0;
 int staged_failed = 0;
+int staged_model_failed = 0;
 
 task automatic staged_redo_setup();
   configure(1);
@@ -744,9 +745,9 @@ task automatic staged_redo_setup();
   wait_quiet();
 endtask
 
-// Sequences, gap timer, staleness and top of book of channel 0 against the generator and the
-// model. Returns 0 on the first mismatch.
-task automatic staged_redo_check(string what, output bit ok);
+// Sequences, gap timer and staleness of channel 0 in the model against the generator, then
+// the same and the top of book in the block against the model
+task automatic staged_redo_check(string what, output bit model_ok, output bit ok);
   bit [31:0] data;
   bit [31:0] expected[4];
   int errors_before;
@@ -762,6 +763,7 @@ task automatic staged_redo_check(string what, output bit ok);
   for (int i = 0; i < 4; i++)
   if (model.is_stale(i)) fail($sformatf("%s: model instrument %0d stale", what, i));
   check_generator();
+  model_ok = (errors == errors_before);
 
   reg_read(16'(RFT_REG_SEQ_BASE), data);
   if (data != stim.next_seq[0])
@@ -799,6 +801,7 @@ task automatic staged_redo_round(int offset, int count);
   rft_tb_frame second_bad;
   rft_tb_sent rec[4];
   bit mac_bad;
+  bit model_ok;
   bit ok;
   int base;
   bit [31:0] start_seq;
@@ -831,12 +834,13 @@ task automatic staged_redo_round(int offset, int count);
     fail($sformatf("%s: frames started at %0d, %0d, %0d and %0d", what, rec[0].first_cycle,
                    rec[1].first_cycle, rec[2].first_cycle, rec[3].first_cycle));
   staged_rounds++;
-  staged_redo_check(what, ok);
+  staged_redo_check(what, model_ok, ok);
+  if (!model_ok) staged_model_failed++;
   if (verbose || !ok)
-    $display("STAGED %s seed=%0d build=%s %s: B's bad end at %0d, B's good end at %0d, A's bad end at %0d, %s",
+    $display("STAGED %s seed=%0d build=%s %s: B's bad end at %0d, B's good end at %0d, A's bad end at %0d, %s, model %s",
              test_name, seed, BUILD_NAME, what, rec[0].first_cycle + last_beat(3),
              rec[1].first_cycle + last_beat(count), rec[3].first_cycle + last_beat(count),
-             ok ? "passed" : "failed");
+             ok ? "passed" : "failed", model_ok ? "right" : "wrong");
 
   // A broken channel is started afresh for the next round
   if (!ok) begin
@@ -851,8 +855,8 @@ task automatic test_staged_redo();
   staged_redo_round(38, 12);
   for (int offset = 20; offset <= 50; offset++)
     for (int count = 6; count <= 16; count++) staged_redo_round(offset, count);
-  $display("STAGED %s seed=%0d build=%s %0d of %0d rounds failed", test_name, seed, BUILD_NAME,
-           staged_failed, staged_rounds);
+  $display("STAGED %s seed=%0d build=%s %0d of %0d rounds failed, the model in %0d", test_name,
+           seed, BUILD_NAME, staged_failed, staged_rounds, staged_model_failed);
   check_all();
 endtask
 
