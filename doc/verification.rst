@@ -618,6 +618,12 @@ enforce the decision and ladder bounds with the array idle.
      - bad ends with spoiled event ends and redone copies, and in every third
        round a second bad end on the other line, while ``tready`` follows one
        of five patterns
+   * - ``staged_redo``
+     - line B's frame of three sequences ends bad and its next frame of 6 to
+       16 follows back to back and ends good, while line A sends the good
+       copy of the three 20 to 50 cycles behind and then a copy of the rest
+       with other quantities that ends bad. E, C, the gap timer, the stale
+       bits and the tops of book of the channel are checked after every round
 
 A job that a rollback holds back is where the block and the model differ most
 in timing. A job uses the thresholds and the definition in force when it
@@ -679,6 +685,78 @@ the bad end up to E + 11 (E + 13 in the ratio build) its verdict comes before
 the first decision would reach the port, so they are squashed and the first
 decision follows the rollback, 27 to 51 cycles after E. From E + 12 (E + 14)
 the first decision leaves at 14 cycles (16) and is retracted.
+
+Staged messages and events of several messages
+-----------------------------------------------
+
+Two cases were missed by the tests above, and these tests send them.
+
+.. list-table:: Tests of staged messages and line-rate events
+   :header-rows: 1
+
+   * - test
+     - stimulus and check
+   * - ``staged_redo``
+     - see "Rollback timing". The first round is the plain case, E = C = 1001,
+       ``DURATION_LIMIT`` 4000, ``GAP_TIMEOUT`` 100000, line A 38 cycles
+       behind with 12 messages, then every offset from 20 to 50 with every
+       count from 6 to 16
+   * - ``line_rate_events``
+     - two channels of 12 instruments, spreads on legs (j, j + 1) and (j,
+       j + 4) for every third j, thresholds enabled, and the same frames on
+       both lines back to back for 5,000 cycles, each of 1 to 46 changes of
+       levels below 10 on one channel, with the end-of-event flag on about one
+       message in four and on every frame's last. Counters 18, 19 and 34 must
+       stay 0, and the ``COALESCED`` line gives the jobs and the coalesced ones
+   * - ``bad_both_long``
+     - 2,000 frames of 1 to 16 messages on both lines, a quarter ending bad on
+       line A and a quarter on line B with the other copy good, while line A's
+       lag behind line B drifts between -60 and 60 cycles. The sequence
+       registers are compared with the model every 100 frames
+
+In ``staged_redo`` line B's second frame is classified while the rollback of
+its first frame has left E at that frame's first sequence, so its messages
+are staged as ahead. When line A is close enough behind, A's copies of the
+first sequences of that frame are applied before B's frame ends good, and E
+has passed them when B's staged copies enter the window. The model then
+classifies them again, as shadows, and A's bad end redoes them. Each round
+checks the model against the generator's books and sequence before it checks
+the block against the model, and the model's self-check has the same case
+with four messages. None of the existing random tests ends frames
+bad on both lines with this timing. ``fault_mix`` ends frames bad on either
+line, but one at a time with the good copy on the other line, and
+``random_faults``, ``random_long`` and ``stress_long`` end them bad on line A
+only, which is why ``bad_both_long`` was added.
+
+The three tests were first run on cb0a72f, the RTL before the mend, with seed
+1 on both builds and the model that classifies staged messages again. All
+three fail in both builds:
+
+.. list-table:: Runs on cb0a72f
+   :header-rows: 1
+
+   * - test
+     - first failure (both builds)
+     - figures
+   * - ``staged_redo``
+     - ``offset 38, 12 messages, E 1001: SEQ_EXPECTED 1004, expected 1016``
+     - in the plain case ``SEQ_COMMIT`` also stays at 1004, the gap timer
+       runs and two tops of book differ. 214 of the 342 rounds fail in each
+       build, from all eleven counts at offset 20 down to the three counts
+       from 14 at offset 50. The model agrees with the generator in every
+       round
+   * - ``line_rate_events``
+     - ``counter 34 is 19 at line rate``
+     - 19 of 1,052 jobs coalesced in each build (48 frames, 1,203 messages).
+       No message is lost, and ladders, books, sequences and the other
+       counters match the model
+   * - ``bad_both_long``
+     - calendar: ``channel 1 sequence register 0 is 3155, model 3282``,
+       first seen after frame 599. Ratio: ``channel 2 sequence register 0 is
+       3421, model 3708``, after frame 299
+     - 475 frames ended bad on line A and 513 on line B (calendar). E of the
+       channel stops, and the gap expiries that follow raise F and R where
+       the model has none
 
 Formal proofs
 -------------
