@@ -11,7 +11,8 @@ foreach lef [lsort [glob $platform/lef/fakeregfile_*.lef]] {
 foreach lib [concat [lsort [glob $::env(RFT_LIB_DIR)/*.lib]] $::env(RFT_MACRO_LIBS)] {
   read_liberty $lib
 }
-if {$top eq "rft_top"} {
+set whole_block [expr {$top in {rft_top rft_top_ratio}}]
+if {$whole_block} {
   foreach netlist [lsort -unique [lmap pair $::env(RFT_INSTANCES) {lindex [split $pair =] 1}]] {
     read_verilog $build/$netlist.v
   }
@@ -35,7 +36,7 @@ puts "boundary paths"
 report_checks -path_delay max -from [all_inputs -no_clocks] -format full -digits 1
 report_checks -path_delay max -to [all_outputs] -format full -digits 1
 
-if {$top ne "rft_top"} {
+if {!$whole_block} {
   exit
 }
 

@@ -1,4 +1,4 @@
-# Full-size synthesis of one unit of the calendar build on ASAP7, or of rft_top around the unit netlists
+# Full-size synthesis of one unit on ASAP7, or of rft_top around the unit netlists
 set build $::env(RFT_SYNTH_DIR)
 set top $::env(RFT_TOP)
 set libs [lsort [glob $::env(RFT_LIB_DIR)/*.lib]]
@@ -11,9 +11,22 @@ foreach macro_lib $::env(RFT_MACRO_LIBS) {
   lappend macro_args --blackboxed-module [file rootname [file tail $macro_lib]]
 }
 
-if {$top eq "rft_top"} {
+# Units of the ratio build and the snapshot line's receiver are kept under names of their own.
+# A unit takes the calendar configuration unless its CFG is set, so the ratio one is passed.
+set module $top
+set params {}
+if {[string match *_ratio $top]} {
+  set module [string range $top 0 end-6]
+  lappend params -G CFG=rft_pkg::RFT_CFG_RATIO
+}
+if {$module eq "rft_rx_snap"} {
+  set module rft_rx
+  lappend params -G SNAPSHOT=1
+}
+
+if {$module eq "rft_top"} {
   yosys read_slang -D SYNTHESIS -f $::env(RFT_FILELIST) --top rft_top --best-effort-hierarchy \
-    {*}$macro_args
+    {*}$params {*}$macro_args
 
   # Each unit instance becomes a black box of the netlist that the unit's own run wrote, so its
   # ports are checked against that netlist. The units' elaborated modules are then unused.
@@ -24,12 +37,11 @@ if {$top eq "rft_top"} {
   foreach netlist [lsort -unique [lmap pair $::env(RFT_INSTANCES) {lindex [split $pair =] 1}]] {
     yosys read_verilog -lib $build/$netlist.v
   }
-} elseif {$top eq "rft_rx_snap"} {
-  # The snapshot line's receiver, kept under a name of its own for the top-level run
-  yosys read_slang -D SYNTHESIS -f $::env(RFT_FILELIST) --top rft_rx -G SNAPSHOT=1 {*}$macro_args
-  yosys rename rft_rx rft_rx_snap
 } else {
-  yosys read_slang -D SYNTHESIS -f $::env(RFT_FILELIST) --top $top {*}$macro_args
+  yosys read_slang -D SYNTHESIS -f $::env(RFT_FILELIST) --top $module {*}$params {*}$macro_args
+}
+if {$module ne $top} {
+  yosys rename $module $top
 }
 
 yosys hierarchy -check -top $top
