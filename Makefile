@@ -53,15 +53,21 @@ mutants:
 synth:
 	scripts/synth.sh
 
-# Layout with OpenROAD-flow-scripts, unit by unit: placement with timing repair, or through routing
+# Layout with OpenROAD-flow-scripts, unit by unit: placement with timing repair, or through routing.
+# The ratio build's units that differ from the calendar build follow the calendar units.
 PNR_UNITS       ?= rft_rx rft_arb rft_recov rft_dec rft_csr rft_book rft_syst
 PNR_ROUTE_UNITS ?= rft_rx rft_arb rft_book rft_recov rft_syst rft_dec rft_csr
+PNR_RATIO_UNITS ?= rft_syst rft_dec rft_book rft_csr
 
 pnr-place:
-	status=0; for unit in $(PNR_UNITS); do scripts/pnr.sh $$unit place || status=1; done; exit $$status
+	status=0; for unit in $(PNR_UNITS); do scripts/pnr.sh $$unit place || status=1; done; \
+	for unit in $(PNR_RATIO_UNITS); do RFT_BUILD=ratio scripts/pnr.sh $$unit place || status=1; done; \
+	exit $$status
 
 pnr:
-	status=0; for unit in $(PNR_ROUTE_UNITS); do scripts/pnr.sh $$unit finish || status=1; done; exit $$status
+	status=0; for unit in $(PNR_ROUTE_UNITS); do scripts/pnr.sh $$unit finish || status=1; done; \
+	for unit in $(PNR_RATIO_UNITS); do RFT_BUILD=ratio scripts/pnr.sh $$unit finish || status=1; done; \
+	exit $$status
 
 # Whole-block netlist at a reduced configuration: the flow's synthesis, then one top-level test in
 # Verilator and the reset from unknown state in Icarus

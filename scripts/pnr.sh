@@ -1,16 +1,22 @@
 #!/usr/bin/env bash
-# Layout of one rft unit with OpenROAD-flow-scripts: pnr.sh UNIT [place|finish]
+# Layout of one rft unit with OpenROAD-flow-scripts: [RFT_BUILD=ratio] pnr.sh UNIT [synth|place|finish]
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
-unit=${1:?usage: pnr.sh UNIT [place|finish]}
+unit=${1:?usage: pnr.sh UNIT [synth|place|finish]}
 stage=${2:-finish}
 flow=${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts}
-work=${BUILD:-$root/build}/pnr/$unit
+rft_build=${RFT_BUILD:-calendar}
+case $rft_build in
+  calendar) work=${BUILD:-$root/build}/pnr/$unit ;;
+  ratio) work=${BUILD:-$root/build}/pnr/$unit-ratio ;;
+  *) echo "unknown build $rft_build" >&2; exit 2 ;;
+esac
 results=$work/results/asap7/$unit/base
 
 # Steps after synthesis run without the flow's dependency check, which would synthesize again
 # for the new die size
 case $stage in
+  synth) steps="" ;;
   place) steps="do-floorplan do-place do-3_6_place_repair_timing" ;;
   finish) steps="do-floorplan do-place do-cts do-route do-finish" ;;
   *) echo "unknown stage $stage" >&2; exit 2 ;;
@@ -18,7 +24,7 @@ esac
 
 flow_make() {
   TMPDIR=/tmp make -f "$flow/Makefile" DESIGN_CONFIG="$root/syn/config.mk" RFT_UNIT="$unit" \
-    WORK_HOME="$work" NUM_CORES="${NUM_CORES:-4}" "$@" >> "$work/flow.log" 2>&1
+    RFT_BUILD="$rft_build" WORK_HOME="$work" NUM_CORES="${NUM_CORES:-4}" "$@" >> "$work/flow.log" 2>&1
 }
 
 mkdir -p "$work"
@@ -35,6 +41,10 @@ cells=$(awk '/ cells$/ {print $1; exit}' "$work/reports/asap7/$unit/base/synth_s
 if [ -z "$cells" ] || [ "$cells" -gt 40000 ]; then
   echo "$unit has ${cells:-an unknown number of} cells after synthesis, limit 40000; see syn/config.mk" >&2
   exit 1
+fi
+echo "$unit: $cells cells after synthesis"
+if [ "$stage" = synth ]; then
+  exit 0
 fi
 
 # Die size

@@ -1,6 +1,7 @@
-# OpenROAD-flow-scripts configuration of one rft unit on ASAP7 (RFT_UNIT, optional RFT_CFG)
+# OpenROAD-flow-scripts configuration of one rft unit on ASAP7 (RFT_UNIT, RFT_BUILD, RFT_CFG)
 RFT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 RFT_UNIT ?= rft_rx
+RFT_BUILD ?= calendar
 
 # Reduced configurations
 # A unit past about 40,000 cells is laid out at a smaller configuration, because a larger
@@ -45,28 +46,59 @@ RFT_FLOP_BITS_rft_dec = 512
 RFT_CFG_rft_book = '{instruments:16,levels:4,spreads:8,channels:4,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:64,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:16,tag_width:8,seq_width:32}
 RFT_FLOP_BITS_rft_book = 512
 
+# Ratio build (RFT_BUILD=ratio)
+# A unit takes the calendar configuration unless its CFG is set, so every unit of the ratio build
+# gets one here, its reduced configuration where it has one and RFT_CFG_RATIO otherwise. rft_rx,
+# rft_arb and rft_recov use no field in which the two builds differ, so only rft_syst, rft_dec,
+# rft_book and rft_csr are laid out again.
+
+# rft_syst with 8 instruments, 2 levels, 2 spreads and 2 channels. The six normalisers, the
+# three-leg walks and the merges come to about 34,000 cells at two levels whatever the counts.
+# At the calendar unit's counts the unit gives 44,598 cells, 40,910 with 2 spreads and 40,119 with
+# 2 spreads and 2 channels, so only the spread table, the scheduler and the instrument copy
+# shrink. With two spreads and two channels the scheduler still has its round-robin pick and an
+# event mask per channel. The flow's synthesis gives 39,216 cells and no macros, against 312,914
+# cells at full size.
+RFT_CFG_ratio_rft_syst = '{instruments:8,levels:2,spreads:2,channels:2,legs:3,ratio_build:1'b1,book_copies:5,journal_depth:64,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:16,tag_width:8,seq_width:32}
+
+# rft_dec at the counts of the calendar unit. The flow's synthesis gives 22,229 cells and 29
+# macros, against 99,616 cells at full size.
+RFT_CFG_ratio_rft_dec = '{instruments:16,levels:4,spreads:4,channels:4,legs:3,ratio_build:1'b1,book_copies:5,journal_depth:64,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:8,tag_width:8,seq_width:32}
+
+# rft_book at the counts of the reduced build, where the ratio build adds the fifth copy, the
+# mirror of the third leg. The flow's synthesis gives 95,173 cells and 79 macros, so the unit
+# stops after synthesis as the calendar one does.
+RFT_CFG_ratio_rft_book = '{instruments:16,levels:4,spreads:8,channels:4,legs:3,ratio_build:1'b1,book_copies:5,journal_depth:64,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:16,tag_width:8,seq_width:32}
+
 # The per-unit value can be overridden from the environment, for example to size a run
+ifeq ($(RFT_BUILD),ratio)
+RFT_CFG ?= $(or $(RFT_CFG_ratio_$(RFT_UNIT)),rft_pkg::RFT_CFG_RATIO)
+else
 RFT_CFG ?= $(RFT_CFG_$(RFT_UNIT))
+endif
 RFT_FLOP_BITS ?= $(RFT_FLOP_BITS_$(RFT_UNIT))
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(RFT_UNIT)
 export DESIGN_NICKNAME = $(RFT_UNIT)
 
-# Sources: the calendar build, RAMs through the macro wrapper, the top only when it is the unit
+# Sources: the build's file list, RAMs through the macro wrapper, the top only when it is the unit
+RFT_SOURCES := $(shell cat $(RFT_ROOT)/rtl/rft_$(RFT_BUILD).f)
 RFT_SKIPPED = %/rtl/common/rft_ram_1r1w.sv
 ifneq ($(RFT_UNIT),rft_top)
 RFT_SKIPPED += %/rft_top.sv
 endif
 export VERILOG_FILES = $(filter-out $(RFT_SKIPPED), \
-  $(addprefix $(RFT_ROOT)/,$(shell cat $(RFT_ROOT)/rtl/rft_calendar.f))) \
+  $(addprefix $(RFT_ROOT)/,$(filter-out +%,$(RFT_SOURCES)))) \
   $(RFT_ROOT)/syn/rft_ram_1r1w_macro.sv
 export SDC_FILE = $(RFT_ROOT)/syn/rft.sdc
 ifneq ($(strip $(RFT_CFG)),)
 export VERILOG_TOP_PARAMS = CFG $(RFT_CFG)
 endif
-ifneq ($(strip $(RFT_FLOP_BITS)),)
-export VERILOG_DEFINES = -D RFT_FLOP_BITS_MAX=$(RFT_FLOP_BITS)
+RFT_DEFINES = $(patsubst +define+%,-D %,$(filter +define+%,$(RFT_SOURCES))) \
+  $(if $(strip $(RFT_FLOP_BITS)),-D RFT_FLOP_BITS_MAX=$(RFT_FLOP_BITS))
+ifneq ($(strip $(RFT_DEFINES)),)
+export VERILOG_DEFINES = $(strip $(RFT_DEFINES))
 endif
 
 # Synthesis
