@@ -61,7 +61,11 @@ area = max(float(a) for a in re.findall(r'Chip area[^:]*:\s*([\d.]+)', open(sys.
 print(pins, area)
 PY
 )
-side=$(python3 -c "import math; print(math.ceil(max($pins / 100, math.sqrt($area / 0.4)) + 4))")
+# rft_recov's input buffers did not fit beside its 2,082 pins at a 4 um margin (DPL-0036 on eight
+# of them), so it gets a wider ring
+margin=4
+[ "$unit" = rft_recov ] && margin=12
+side=$(python3 -c "import math; print(math.ceil(max($pins / 100, math.sqrt($area / 0.4)) + $margin))")
 echo "$unit: $pins pins, $area um2 after synthesis, die $side um square" | tee "$work/die.txt"
 
 # shellcheck disable=SC2086
