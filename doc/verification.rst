@@ -787,6 +787,58 @@ three fail in both builds:
        channel stops, and the gap expiries that follow raise F and R where
        the model has none
 
+With the window insert that sends a staged entry that E has reached back to
+the classifier (commit 5d9169a, seed 1), the sequence checks of both tests
+pass in both builds. All 342 rounds of ``staged_redo`` end with the model's E,
+C, gap timer, stale map and tops of book, and every check of
+``bad_both_long`` finds the model's sequence registers. Both still fail the
+final decision match:
+
+.. list-table:: Runs on 5d9169a
+   :header-rows: 1
+
+   * - test
+     - calendar build
+     - ratio build
+   * - ``staged_redo``
+     - ``decision 254 tags: line A tag 18, while the open frame of tag 22
+       that delivered its event had not ended`` (15 errors)
+     - ``decision 538 tags: line A tag 0, while the open frame of tag 38
+       that delivered its event had not ended`` (11 errors)
+   * - ``bad_both_long``
+     - ``decision 9651 tags: line A tag 0, while the open frame of tag 84
+       that delivered its event had not ended`` (75 errors)
+     - ``decision 7514 (spread 0 dir 0 price -26 qty 16) has no model
+       decision left to match, 462 of 1274 used`` (40 errors)
+
+In the ``staged_redo`` round at E = 1071 (offset 20, 11 messages) line B's
+frame ends good at cycle 4856 with 1074 to 1084 staged, line A's copies have
+taken E to 1080, and line A's frame ends bad at 4876. B's staged entries go
+back to the classifier at about one every three cycles, so 1080 to 1084 are
+still outside the journal when A's bad end comes. The rollback redoes the
+part that is in, the jobs it held issue on those books (decisions 206 to
+213, with spread 1 buy -22 x 10 and spread 2 sell -33 x 10, which the model
+never makes), and the rest of B's frame then makes a second set of jobs
+(214 to 221) equal to the model's one set. The model classifies a good
+frame's staged messages all at once at its end.
+
+Two trials for the remaining cases were made on branches and are not in the
+RTL. A hold of each spread job while its channel still had staged messages
+on their way back to the classifier brought ``staged_redo`` to 12 decision
+errors (calendar) and 7 (ratio), because an entry already inside the drain
+path could queue a spread again once the hold had dropped. A classifier hold
+that keeps an apply on ``cls`` while a spread of its instrument is queued and
+not started, for at most three spreads per instrument, brought
+``line_rate_events`` to 0 of 1,071 jobs coalesced in both builds, but with
+it ``bad_both_long`` failed its sequence check in the calendar build
+(``channel 2 sequence register 0 is 4123, model 4233``) and stopped on the
+assertion ``bad_end_kept`` in the ratio build. A probe of the calendar case
+showed a line A message of a frame that had already ended good classified
+as ahead in the cycle in which line A's next frame ended bad. The staging
+FIFO's discard for that bad end blocked the push, so sequence 4123 was lost
+and the channel waited there until its gap expired. Without the hold the
+classifier never lags a whole frame behind, and no test reaches that cycle.
+
 Formal proofs
 -------------
 
