@@ -355,6 +355,43 @@ cases in that document.
        entries wait out a rollback. Window slots keep lap bits, so an entry
        that E passes after its insert stays until E is rewound to it.
      - ``staged_redo`` (both builds)
+   * - DR-36
+     - At line rate on both lines, with every leg in up to three spreads, an
+       event of k messages queues up to 3k spreads, which start one per cycle.
+       A message four cycles later that touches a spread not yet started sends
+       it back to the event mask, coalesced (19 of 1,052 jobs in
+       ``line_rate_events``).
+     - major
+     - None in the RTL yet. A classifier hold for queued spreads met the
+       target but slowed classification enough to reach DR-37, so it was left
+       out. Listed as a missed target.
+     - ``line_rate_events`` (both builds, a known failure)
+   * - DR-37
+     - A line message of a frame that has already ended good is classified as
+       ahead in the cycle in which the same line's next frame ends bad. The
+       staging discard for that bad end blocks its push, the sequence is lost
+       and the channel waits for its gap to expire.
+     - major
+     - None yet. The push of such a message must go ahead of the discard,
+       because the frame that ended bad has staged nothing yet. Listed.
+     - ``bad_both_long`` with the classifier hold of DR-36 (trial only)
+   * - DR-38
+     - A message that a rollback's forward walk or a window drain finds ahead
+       is pushed into its line's staging FIFO and committed at once. The
+       commit also releases entries of the line's open frame pushed before
+       it, so they reach the window even if that frame then ends bad.
+     - critical
+     - None yet, found by reading. Listed, and it blocks a release.
+     - none
+   * - DR-39
+     - Another frame's bad end comes while a good frame's staged messages are
+       still going back to the classifier. Its rollback redoes only those
+       already classified, and the jobs it held run on books without the rest.
+     - minor
+     - None. The books end equal, and the specification gives the entry rate
+       only as a bound. The reference model classifies a good frame's staged
+       messages all at once, so the decisions differ. Listed.
+     - ``staged_redo``, ``bad_both_long`` (both builds, known failures)
 
 Review of the table move
 ------------------------
