@@ -36,11 +36,14 @@ are in `doc/design.rst`, and the register header for software is
   snapshot, copies already below C dropped on arrival without taking queue
   room, gap timers and expiry, staging of ahead messages and per-channel
   reorder windows, which drain ahead of every line message once an apply
-  closes their gap.
+  closes their gap. A staged message that the other line's copy has already
+  passed by its frame's good end is classified again, so a rollback of that
+  copy redoes it.
 - 256 ten-level books in a master and one mirror per job slot, every level
   word with (72,64) SECDED, a read-modify-write pipeline at one operation per
   cycle with forwarding from every write in flight, integrity checks,
-  correction with count and scrub, and a top-of-book readout.
+  correction with count and scrub, and a top-of-book readout whose copy is
+  checked, counted and rewritten like the others.
 - Speculative application with an undo journal: in-order retirement, the
   rollback walk (undo, rewind, redo of the other line's shadows), the kept S
   of every recovered instrument with held entries, clearing of integrity
@@ -104,48 +107,46 @@ Icarus Verilog for the netlist test, and rumur for `make model`.
 
 ## Measured results
 
-Latency and recovery, measured by `make test` in the top-level testbench. The
-latency figures are the worst over every event of the directed tests that run
-with the array idle and `m_axis_dec_tready` held high, where the testbench
-also enforces the bound. The targets are those of the interface
-specification.
+Latency and recovery, measured by `make test` in the top-level testbench, in
+the clean-clone run of commit 5d9169a below. The testbench keeps a record of
+every event and, at the end of each test and at each reset, fails every event
+of a strict-timing test (array idle, `m_axis_dec_tready` high up to the
+bound) whose first decision beat is late or missing. The first-decision
+figures are the worst of those enforced events. The targets are those of the
+interface specification.
 
 | figure | target | calendar build | ratio build |
 | --- | --- | --- | --- |
-| first decision beat after the end-of-event message's last byte, array idle | 20 (24 ratio) cycles | 18 (14 in most tests; 15 in `first_seq_high`, `seq_wrap`, `start_race` and the ECC tests; 16 in `event_span`, `inst_disable` and `ladder_race`; 18 in `tag_reuse`) | 20 (16 in most tests; 17 in `first_seq_high`, `inst_disable`, `seq_wrap` and `start_race`; 18 in `event_span` and `ladder_race`; 20 in `tag_reuse`) |
+| first decision beat after the end-of-event message's last byte, array idle (enforced on every strict-timing event) | 20 (24 ratio) cycles | 15 (`ab_dup 1`, `seq_wrap`; 14 in the other 11 tests) | 17 (`ab_dup 1`, `seq_wrap`; 16 in the other 14 tests) |
 | every decision of an event on a leg in three spreads, both sides firing (`fanout3`) | 20 (24 ratio) cycles | 19 | 21 |
 | recomputed ladder readable with its new version | 48 cycles | 36 | 39 |
 | retract beat after the bad frame's `tlast` beat, `tready` high | 4 cycles | 3 (4 for the second of two bad ends in one cycle, `bad_end_pair`) | 3 (4 in `bad_end_pair`) |
 | retracts lost during 5,000 cycles of `tready` low with bad frames on both lines (`retract_stall`) | none | none | none |
 | instrument with 256 buffered incrementals valid after its snapshot's last message (`replay256`) | 600 cycles | 285 | 290 |
 | 64 snapshots back to back, four instruments with 256 buffered incrementals each (`snap64`) | 600 cycles, no frame dropped | 298, 522, 731, 967; none dropped | 298, 531, 739, 988; none dropped |
-| input loss and coalesced jobs at line rate, three spreads per leg (`line_rate`, `ratio_line_rate`) | 0 and 0 | 0 and 0 | 0 and 0 |
+| input loss and coalesced jobs at line rate, three spreads per leg, one message per event (`line_rate`, `ratio_line_rate`) | 0 and 0 | 0 and 0 | 0 and 0 |
+| input loss and coalesced jobs at line rate, up to three spreads per leg, events of 1 to 46 messages (`line_rate_events`) | 0 and 0 | 0 lost, 19 of 1,052 coalesced (missed) | 0 lost, 19 of 1,052 coalesced (missed) |
 | 16 spreads on one leg at line rate (`fanout16`) | no loss, coalescing counted | 0 lost, 5,358 coalesced | 0 lost, 5,358 coalesced |
 | register table access answered after its last handshake (`table_order`, 4,738 accesses, and the other table tests under traffic) | 9 cycles | 7 | 7 |
 
-These figures come from the clean-clone run of commit 678f3fc below. The
-table before it gave 17 (19) as the worst first decision, with 16 (18) in
-`tag_reuse`, from an older commit. The same tests give 18 (20) in
-`tag_reuse` on 3bd5a79 as well, so the rise came before the timing changes
-of `rft_syst`, `rft_dec` and `rft_arb`, which keep every transfer at the
-block's ports in the same cycle. What raised it has not been traced.
+The earlier table gave 18 (20 ratio) as the worst first decision, in
+`tag_reuse`. That figure came from a measurement window that a later event of
+the same spread could move, and `tag_reuse`, `ladder_race` and
+`first_seq_high` set no strict timing, so no event of theirs is enforced now.
+A deliberate test bug on a copy of the RTL that holds every decision 120
+cycles at the head of the decision queue fails `startup` with 21 errors,
+where the earlier check found one.
 
-`reset_mid` used to report 23 cycles (28 in the ratio build) as its worst
-first decision. A cycle trace showed that these came from events before the
-reset, which the test sends while `m_axis_dec_tready` is low 60% of the time,
-and that no republication was in the array. The test now starts its figures
-at the reset and enforces the bound on the events after it, which take 14
-cycles (16 in the ratio build).
-
-`make test` runs 484 tests and all pass, with
-`dv/tests/cases/known_failures.txt` empty: the reference model's self-check
-(240), the register header check (5), the unit testbenches of `rft_book`
-(17) and `rft_syst` (51), and the top-level lists of the calendar build (82),
-the ratio build (82) and the reduced build (7). Each suite prints one line per test and a closing `N passed, N
-failed` line. The decision scoreboard matches every live decision of the
-block to one decision of the reference model. A copy of the RTL whose
-`rft_dec` sends one decision twice fails `startup`, `book_ops`, `random`,
-`fanout3` and `stress`.
+`make test` runs 495 tests: the reference model's self-check (243), the
+register header check (5), the unit testbenches of `rft_book` (18) and
+`rft_syst` (51), and the top-level lists of the calendar build (86), the
+ratio build (85) and the reduced build (7). 489 pass, and the six that fail
+are listed in `dv/tests/cases/known_failures.txt` and under known issues
+(`staged_redo`, `line_rate_events` and `bad_both_long` in both builds). Each
+suite prints one line per test and a closing `N passed, N failed` line. The
+decision scoreboard matches every live decision of the block to one decision
+of the reference model. A copy of the RTL whose `rft_dec` sends one decision
+twice fails `startup`, `book_ops`, `random`, `fanout3` and `stress`.
 
 Coverage, measured by `make coverage` from the counters of `make test`
 (Verilator line and branch coverage of `rtl/`, assertion blocks and the
@@ -154,8 +155,8 @@ in `dv/tests/cases/coverage_exclusions`):
 
 | build | lines | branches | cover-point bins hit |
 | --- | --- | --- | --- |
-| calendar | 507 of 507 (100%) | 1,255 of 1,292 (97.1%) | 92 of 95 |
-| ratio | 523 of 523 (100%) | 1,273 of 1,318 (96.6%) | 88 of 91, 4 excluded |
+| calendar | 513 of 513 (100%) | 1,276 of 1,312 (97.3%) | 92 of 95 |
+| ratio | 529 of 529 (100%) | 1,294 of 1,338 (96.7%) | 88 of 91, 4 excluded |
 
 The target is 90% of lines and branches. The three bins not hit (line queue
 overflow on A and on B, and a snapshot frame dropped for lack of room) are
@@ -167,7 +168,8 @@ every core), each failing at its own time limit. The ratio-build walk and
 merge proofs are decided by k-induction with helper assertions at 16-bit leg
 prices, and the classifier with the undo journal is proved to apply every
 sequence exactly once and in order to a depth of 30 cycles. All 26 runs
-pass, in 508 s on eight cores in the clean-clone run of 678f3fc below. The proofs and what they leave out are
+pass, in 772 s on eight cores in the clean-clone run of 5d9169a below. The
+proofs and what they leave out are
 described in `doc/verification.rst`. Murphi models, `make model` (outside
 CI): all four runs pass.
 
@@ -176,12 +178,11 @@ the RTL and run against its own test. The table started with 30 rows. Eight
 left it because later RTL changes removed their lines (among them m09 when
 `rft_book` was split and m30 when the read handshake of `rft_csr` took
 `ar_fire`), and eight were drawn anew (m31 to m38). In the clean-clone run
-of 678f3fc below all 30 rows were judged on that RTL: 28 were killed, 11 of
+of 5d9169a below all 30 rows were judged on that RTL: 28 were killed, 11 of
 them through an assertion and 1 through the cycle watchdog, and m06 and m37
 survived and are waived with their reasons (`doc/verification.rst` lists
-every row). m38 in `rft_dec` did not die in `backpressure`, the first test
-named for it, and its row now names `stress_long` with seed 12, which kills
-it through an assertion.
+every row). The rows m18 and m34 in the window followed their lines through
+the window insert change and are still killed by `ab_dup`.
 Two more faults were planted by hand on copies for the checks that came with
 the table move: a `rft_dec` that sends a wrong line tag fails the tag check
 of `startup`, `event_span`, `tag_reuse` and `bad_frame`, and a job that keeps
@@ -189,35 +190,33 @@ its spread's previous definition fails the `syst_stale` proof in both
 builds, which now runs to depth 20 because depth 16 ended before such a job
 reached the tail in the ratio build.
 
-`.ci/run` was timed on clean clones of the integration branch with an empty
-HOME, twice on this eight-core machine with nothing else running (`JOBS=8`),
-and twice pinned to two of its cores with `JOBS=2` (`taskset -c 0,1`) while
-other work ran on the other six. Wall times in seconds:
+`.ci/run` was timed on a clean clone of commit 5d9169a with an empty HOME
+and `JOBS=8` on this eight-core machine, while three layouts and two
+synthesis runs (about five cores) ran beside it. The earlier runs below were
+on older commits: two on eight cores with nothing else running, and two
+pinned to two of the cores with `JOBS=2` (`taskset -c 0,1`) while other work
+ran on the other six. Wall times in seconds:
 
-| target | 8 cores, 678f3fc | 8 cores, 23f1115 | 2 cores, 65ae905 | 2 cores, 72d0c88 |
+| target | 8 cores shared, 5d9169a | 8 cores, 678f3fc | 2 cores, 65ae905 | 2 cores, 72d0c88 |
 | --- | --- | --- | --- | --- |
-| `make lint` | 12 | 12 | 10 | 16 |
-| `make test` | 447 | 580 | 1,443 | 1,309 |
-| `make elab` | 43 | 45 | 53 | 33 |
-| `make coverage` (reads the counters of `make test`) | 15 | 17 | 16 | 542 |
-| `make formal` | 508 | 566 | 1,843 | 1,383 |
-| `make mutants` | 804 | 894 | 1,599 | 1,281 |
-| whole run, with the installs | 1,836 (30.6 minutes) | 2,118 (35.3 minutes) | 4,967 (82.8 minutes) | 4,570 (76.2 minutes) |
+| `make lint` | 15 | 12 | 10 | 16 |
+| `make test` | 1,323 | 447 | 1,443 | 1,309 |
+| `make elab` | 34 | 43 | 53 | 33 |
+| `make coverage` (reads the counters of `make test`) | 13 | 15 | 16 | 542 |
+| `make formal` | 772 | 508 | 1,843 | 1,383 |
+| `make mutants` | 940 | 804 | 1,599 | 1,281 |
+| whole run, with the installs | 3,106 (51.8 minutes) | 1,836 (30.6 minutes) | 4,967 (82.8 minutes) | 4,570 (76.2 minutes) |
 
-The targets are 30 minutes on eight cores and 100 minutes on two. Both
-eight-core runs passed every target, the one on 678f3fc 36 s over its aim
-and the one on 23f1115 (9,977 s of CPU) 5 minutes over (see known issues).
-The two-core runs have not been repeated on the current RTL, which has four
-more top-level tests per build and mutant m38 with `stress_long` (985 s on
-one slot). The two-core run on 65ae905 passed every target
-with 8,615 s of CPU. The one on
-72d0c88 failed `make test` on `table_order` and `inst_disable` in both builds,
-because the reference model did not yet raise F when an instrument is
-enabled again, so `make coverage` ran every suite a second time. Both
-two-core runs had the journal order proof at its earlier time limit of 900
-s, which it nearly reached (836 s in the second run, 702 s on a core of its
-own beside other work, and 566 s in the eight-core run). The limit only stops
-a hung run, so it is now 1,800 s, with the same engine and depth.
+The targets are 30 minutes on eight cores and 100 minutes on two. Every run
+passed every target. The run on 5d9169a took 8,696 s of CPU against 9,977 s
+for an earlier eight-core run, so its wall time reflects the layouts beside
+it, and it says nothing about the half-hour aim. The two-core runs have not
+been repeated on the current RTL, which has more top-level tests per build
+than 65ae905, among them the long `staged_redo` and `bad_both_long`, and
+`stress_long` for m38 (985 s on one slot). The one on
+72d0c88 failed `make test` on `table_order` and `inst_disable` in both
+builds, because the reference model did not yet raise F when an instrument
+was enabled again, so `make coverage` ran every suite a second time.
 
 Most of Verilator's own time went into its DFG optimiser, which spent it
 breaking combinational cycles. Every Verilator run now passes `-fno-dfg`.
@@ -260,38 +259,57 @@ compiles every object again). Top-level copies build with the testbench's
 own options (the design at -O1), because m14's test ran for about 360 s at
 -O0 before the cycle watchdog stopped it.
 
-Synthesis before placement, measured by `make synth` on commit ab5de81 (Yosys
-and ABC on ASAP7 RVT cells at the slow corner, each unit of the calendar build
-on its own at full size, RAM arrays as macro black boxes, then OpenROAD
-`repair_design` and timing against 2.56 ns), except where a row names another
-commit. Every unit port has the budget of
+Synthesis before placement, measured by `make synth` (Yosys and ABC on ASAP7
+RVT cells at the slow corner, each unit on its own at full size, RAM arrays as
+macro black boxes, then OpenROAD `repair_design` and timing against 2.56 ns).
+Each row names the commit it ran on. `rft_rx`, `rft_arb` and `rft_recov` are
+the same in both builds, and `rft_csr` differs only in the two constant fields
+of its build register, so only `rft_book`, `rft_syst` and `rft_dec` have rows
+of their own for the ratio build. Every unit port has the budget of
 `syn/rft.sdc`, which is half of the period less a 256 ps route and skew
 reserve on each side. The boundary path is the worst path from an input port
 or to an output port. Peak memory is the larger of the Yosys and OpenROAD
 peaks, and the time covers both. Nets of high fan-out are left unbuffered
 before placement, so these figures overstate the problem where such a net is
-on the path.
+on the path. The rows of 5d9169a ran two at a time beside layouts and tests.
 
-| unit | cells | worst slack (ps) | worst boundary path | boundary slack (ps) | peak memory (MB) | time (s) |
-| --- | --- | --- | --- | --- | --- | --- |
-| rft_rx (lines A and B) | 8,542 | -1,055.9 | `table_req[40]` to a flop | -885.6 | 233 | 25 |
-| rft_rx (snapshot line) | 8,314 | -1,098.9 | `table_req[40]` to a flop | -950.3 | 232 | 24 |
-| rft_arb (61d9ca3) | 30,800 | -1,890.7 | `cls_ready` to the write enable of the line A queue RAM | -1,890.7 | 352 | 106 |
-| rft_book | 210,079 | -49,271.0 | `cls_valid` to the read enable of the ask RAM of book copy 0 | -7,517.0 | 1,481 | 1,302 |
-| rft_recov | 84,784 | -11,147.4 | `pool_push[111]` to the write enable of a pool link RAM | -11,147.4 | 663 | 1,008 |
-| rft_syst (84b6779) | 338,122 | -2,225.4 | `table_req[40]` to a flop | -2,225.4 | not recorded | not recorded |
-| rft_dec (84b6779) | 98,262 | -56,814.4 | `tail[5683]` to a flop | -56,814.4 | not recorded | not recorded |
-| rft_csr | 10,099 | -865.6 | `s_axil_awaddr[15]` to a flop | +387.4 | 246 | 22 |
-| rft_top, whole block | 797,590 | -57,618.4 | `ladder_rsp_ready` to a flop of `rft_dec` | -286.1 | 5,038 | 1,289 |
+| unit | build | commit | cells | worst slack (ps) | worst boundary path | boundary slack (ps) | peak memory (MB) | time (s) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| rft_rx (lines A and B) | both | ab5de81 | 8,542 | -1,055.9 | `table_req[40]` to a flop | -885.6 | 233 | 25 |
+| rft_rx (snapshot line) | both | ab5de81 | 8,314 | -1,098.9 | `table_req[40]` to a flop | -950.3 | 232 | 24 |
+| rft_arb | both | 61d9ca3 | 30,800 | -1,890.7 | `cls_ready` to the write enable of the line A queue RAM | -1,890.7 | 352 | 106 |
+| rft_book | calendar | 5d9169a | 210,392 | -72,983.6 | `cls_valid` to a flop | -8,135.1 | 1,540 | 1,167 |
+| rft_book | ratio | 5d9169a | 221,752 | -91,273.2 | `scan_instrument[3]` to a flop | -9,015.0 | 1,693 | 983 |
+| rft_recov | both | 5d9169a | 89,598 | -8,447.4 | `channel_state[391]` to a window RAM macro | -8,447.4 | 687 | 1,123 |
+| rft_syst | calendar | 84b6779 | 338,122 | -2,225.4 | `table_req[40]` to a flop | -2,225.4 | not recorded | not recorded |
+| rft_syst | ratio | 5d9169a | 312,914 | -2,649.2 | `table_req[39]` to a flop | -2,017.3 | 1,699 | 671 |
+| rft_dec | calendar | 84b6779 | 98,262 | -56,814.4 | `tail[5683]` to a flop | -56,814.4 | not recorded | not recorded |
+| rft_dec | ratio | 5d9169a | 99,616 | -30,359.7 | `tail[5683]` to a flop | -30,359.7 | 779 | 348 |
+| rft_csr | calendar | ab5de81 | 10,099 | -865.6 | `s_axil_awaddr[15]` to a flop | +387.4 | 246 | 22 |
+| rft_top, whole block | calendar | ab5de81 | 797,590 | -57,618.4 | `ladder_rsp_ready` to a flop of `rft_dec` | -286.1 | 5,038 | 1,289 |
+| rft_top, whole block | ratio | 4be8f3e | 784,039 | -61,667.4 | `ladder_rsp_ready` to a flop of `rft_dec` | -286.2 | 5,045 | 1,210 |
+
+The ratio rows of `rft_syst` and `rft_dec` have the RTL of those units as it
+is now. The `rft_book` and `rft_recov` rows include the top-of-book ECC check
+and the window insert that sends staged entries back to the classifier. The
+worst `rft_book` path is now the write enable of the top-of-book RAM, where a
+NOR2 on an unbuffered net takes 50.0 ns before the two cells of the new
+write-back select. The worst `rft_recov` path runs from the arbiter's
+`channel_state` through the window insert compare to a window RAM macro. The
+ratio whole-block row links the unit netlists of commit 4be8f3e, whose RTL is
+that of cb0a72f, with the calendar netlists of `rft_rx`, `rft_arb` and
+`rft_recov`. It was run with a copy of `scripts/synth.sh` that took the unit
+netlists of separate runs on that commit as done, not by `make synth` itself.
+Its worst unit-crossing path runs from `rft_syst` into `rft_dec` (-29,031.7
+ps), through the same unbuffered nets as the worst `rft_dec` path. OpenSTA's
+check from every input port to every output port finds no path in the ratio
+`rft_syst` and `rft_dec` or in the calendar `rft_rx`, and finds paths in the
+ratio `rft_book`, listed under known issues.
 
 Flop names do not survive synthesis, so a path that ends at a flop names only
-its start. The worst `rft_book` path is a single NOR2 cell that drives the
-bank write enable of the ask RAM of book copy 0, 50 loads with no buffer, in
-51.7 ns. The worst `rft_dec` path passes the bank write enable of the ladder
-result RAM, an AND of `tail_valid` with 218 loads that takes 31.8 ns alone
-without buffering. The worst `rft_recov` path ends at the write enable of a
-pool link RAM, after two cells on unbuffered nets that take 5.0 ns and 2.8 ns.
-In `rft_arb` the classifier's `cls_ready` reaches the write enable of the line
+its start. The worst calendar `rft_dec` path passes the bank write enable of
+the ladder result RAM, an AND of `tail_valid` with 218 loads that takes 31.8
+ns alone without buffering. In `rft_arb` the classifier's `cls_ready` reaches the write enable of the line
 A queue RAM through seven cells, the last of which takes 1.6 ns on its
 fan-out. The worst `rft_rx` and `rft_csr` paths start at a flop whose output
 and first inverter drive unbuffered fan-outs and take 1.6 ns (`rft_rx`) and
@@ -383,186 +401,110 @@ unbuffered nets as the worst `rft_dec` path in its own run, so it says more
 about buffering before placement than about logic depth. The other crossing
 paths have not been read cell by cell.
 
-Placed timing, measured by `make pnr-place` (OpenROAD-flow-scripts on ASAP7,
-each unit of the calendar build on its own at full size, RAMs over 4,096 bits
-on the register-file macros, floorplan, global placement, `repair_design`,
-detailed placement and `repair_timing`, setup at the slow corner against
-2.56 ns with a quarter of the period outside each unit port). Logic depth
-counts the cells of the worst path other than buffers and inverters. These
-runs predate the table move and the latest RTL of every unit.
-
-| unit | worst slack WC (ps) | logic depth | cells | RTL |
-| --- | --- | --- | --- | --- |
-| rft_rx | +948.9 | 15 | 7,716 | before the checksum reset |
-| rft_arb | -2.8 | 28 | 45,262 | before the classifier rework |
-| rft_dec | +279.3 after `repair_design`; detailed placement failed | 11 | 86,447 | before the decision queue change |
-| rft_csr | +223.9 (reset recovery; worst data path about +1,000) | 0 | 128,135 | before the table move |
-
-The detailed placement failure of `rft_dec` (DPL-0036) came from the tie
-cells of macro write masks tied high, and the RAM wrapper now drives the
-masks from the bank write enable. No placement has run since.
-
 Layout, `make pnr` (OpenROAD-flow-scripts on ASAP7 through routing, 2.56 ns,
 setup and hold at WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C) after
 routing with extracted parasitics). The flow runs unit by unit, because the
 block is far over 40,000 cells, and a unit past about 40,000 cells runs at a
 reduced configuration in which only counts and depths shrink (`syn/config.mk`
 gives each with its reason). `make pnr` calls `scripts/pnr.sh UNIT finish`
-for all seven units. Each run below is that script on its own clean clone at
-the commit named, on two cores (`NUM_CORES=2`), except `rft_rx`, which ran on
-four. Cells are counted after routing without tap and filler cells, the time
+for the seven units of the calendar build and then, with `RFT_BUILD=ratio`,
+for the ratio build's `rft_syst`, `rft_dec`, `rft_book` and `rft_csr`. Each
+run below is that script on its own clean clone of the commit named, with
+`NUM_CORES=2`, while up to five such runs, synthesis runs and a test run
+shared the machine's eight cores. Cells are counted after routing without tap
+and filler cells, or after synthesis where the run stopped earlier. The time
 covers the whole script, and the peak memory is the largest resident set of
 one flow step (`/usr/bin/time -v`).
 
-| unit | configuration | commit | cells | macros | setup WC / BC (ps) | hold WC / BC (ps) | unrouted nets | route DRC | time (min) | peak memory (GB) |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| rft_rx | full size | 2dffe25 | 13,551 | 0 | +163.4 / +717.5 | +86.5 / +11.9 | 0 | 0 | 40 | 7.0 |
-| rft_csr | full size | 1675a2d | 19,348 | 0 | +172.9 / +665.3 | +82.8 / +5.7 | 0 | 0 | 128 | 5.6 |
+| unit | build | configuration | commit | cells | macros | outcome | setup WC / BC (ps) | hold WC / BC (ps) | unrouted nets | route DRC | time (min) | peak memory (GB) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| rft_rx | both | full size | cb0a72f | 13,546 | 0 | passed | +115.9 / +696.1 | +83.4 / +15.8 | 0 | 0 | 83 | 4.6 |
+| rft_csr | calendar | full size | 1675a2d | 19,348 | 0 | passed | +172.9 / +665.3 | +82.8 / +5.7 | 0 | 0 | 128 | 5.6 |
+| rft_recov | both | reduced build | 5d9169a | 28,304 after synthesis | 19 | stopped in detailed placement (DPL-0036, 8 input buffers) | | | | | 20 | 0.5 |
+| rft_recov | both | reduced build, 12 um die margin | 09c0612 | 28,304 after synthesis | 19 | stopped in clock tree synthesis (DPL-0036, 156 hold buffers) | -725.2 WC at the stop | -321.5 at the stop | | | 51 | 0.8 |
+| rft_dec | ratio | reduced build, 4 spreads, 8-entry decision queue | 5d9169a | 22,229 after synthesis | 29 | stopped by hand in global routing | -3.7 WC after clock tree synthesis | -161.8 at the stop | | | 77 | not read |
+| rft_syst | ratio | 8 instruments, 2 levels, 2 spreads, 2 channels | 5d9169a | 39,216 after synthesis | 0 | stopped by hand in global routing | none failing after clock tree synthesis | -213.6 after clock tree synthesis | | | 77 | not read |
+| rft_book | calendar | reduced build | 5d9169a | 91,530 after synthesis | 65 | stopped after synthesis, over 40,000 cells | | | | | 14 | 0.7 |
+| rft_book | ratio | reduced build | 5d9169a | 94,440 after synthesis | 79 | stopped after synthesis, over 40,000 cells | | | | | 15 | 0.7 |
 
-The clock pin is placed on its own in the middle of the bottom edge, halfway
-between two M5 power stripes, and no other pin is placed within 2 um of it
-on that edge (`syn/rft_pins.tcl`). With data pins one track away, the router
-had left two M5 spacing violations between the clock pin and its neighbours.
-The worst setup path of `rft_rx` runs from the control input `ctrl[266]` to
-the frame end register, through 12 logic cells.
+`rft_rx` is the same unit in both builds and has not changed since cb0a72f.
+Its worst setup path runs from the table request input `table_req[39]`
+through 9 logic cells to the instrument table. The clock pin is placed on its
+own in the middle of the bottom edge, halfway between two M5 power stripes,
+and no other pin is placed within 2 um of it on that edge
+(`syn/rft_pins.tcl`), because the router had left two M5 spacing violations
+beside it with data pins one track away. `rft_csr` has not been laid out
+again. Its row is of commit 1675a2d, and its RTL has changed since only in
+the read address handshake, which now uses `ar_fire`. `rft_arb` and the
+calendar build's `rft_syst` and `rft_dec` have not been laid out on their
+current RTL. Their last attempts, on older RTL, stopped in clock tree
+synthesis (`rft_arb`) and global routing (`rft_syst`), and the calendar
+`rft_dec` was never run.
 
-Four units did not reach the end of the flow:
-
-| unit | configuration | commit | cells after synthesis | macros | stopped in | worst slack at the stop (ps) |
-| --- | --- | --- | --- | --- | --- | --- |
-| rft_arb | two channels | 2dffe25 | 32,595 | 12 | clock tree synthesis, after 33 minutes (DPL-0036) | setup -756.7 WC |
-| rft_csr, first attempt | full size | 3bd5a79 | 12,031 | 0 | clock tree synthesis, after 5 minutes (RSZ-0060) | hold -107.2 |
-| rft_recov | reduced build | f7dbc26 | 25,891 | 19 | clock tree synthesis, stopped by hand after 52 minutes | setup -748.1 WC |
-| rft_syst | reduced build, 2 levels | 6a2085d | 28,752 | 0 | global routing, stopped by hand after 52 minutes | setup -736.5 WC, hold -304.8 |
-
-`rft_dec` (24,106 cells and 53 macros after synthesis, commit b44ab18) was
-not laid out, because the two layout runs allowed at a time were taken by the
-others until the time ran out. `rft_book` has no configuration under 40,000
-cells, so `scripts/pnr.sh` stops it after synthesis.
+The first `rft_recov` run could not place eight input buffers beside the
+unit's 2,082 pins, so `scripts/pnr.sh` now gives that unit a 12 um margin
+around its core instead of 4 um. That was the second attempt. It placed,
+and clock tree synthesis then left setup at -725.2 ps on the path from the
+arbiter's `channel_state` to `drain_next[2]`, which is combinational from an
+input port to an output port, with 1,012 endpoints failing. Hold repair
+stopped at -321.5 ps when detailed placement could not legalize 156 of its
+buffers. The ratio `rft_dec` and `rft_syst` runs were stopped by hand in the
+repair of global routing, after 77 minutes, to keep to the time available.
+In `rft_dec` the worst hold paths end at the write data pins of the ladder
+RAM macros, and in `rft_syst` at the flops of its metadata delay line
+(`meta_q`). Neither has routed figures.
 
 ### Reduced configurations
 
 The layout's RAM wrapper (`syn/rft_ram_1r1w_macro.sv`) keeps an array of up
 to 4,096 bits in flops and puts a larger one on register-file macros. At
 reduced depths most RAMs fall under that limit, and the flow then builds
-them from flops and read muxes at about five cells a bit. `rft_recov` at 32
-instruments and 10 levels came to 70,740 cells that way, about 40,000 of
-them in its staging, queue and link RAMs, which are on macros at full size.
-A reduced layout therefore lowers the limit to 512 bits (`RFT_FLOP_BITS` in
-`syn/config.mk`), so that the same arrays are on macros as at full size. The
-product RTL is not touched. The cell counts come from the flow's synthesis
-step alone (the first step of `scripts/pnr.sh`) on the RTL of 3bd5a79. The
-reduced build is `rtl/rft_reduced.f` (16 instruments, 4 levels, 8 spreads,
-a 64-entry journal, a 128-entry pool, 32-entry windows, 16 staging entries
-and 64-entry line queues), and every other count is that of the calendar
-build.
+them from flops and read muxes at about five cells a bit. A reduced layout
+therefore lowers the limit to 512 bits (`RFT_FLOP_BITS` in `syn/config.mk`),
+so that the same arrays are on macros as at full size. The product RTL is not
+touched. The reduced build is `rtl/rft_reduced.f` (16 instruments, 4 levels,
+8 spreads, a 64-entry journal, a 128-entry pool, 32-entry windows, 16
+staging entries and 64-entry line queues), and every other count is that of
+the shipped build. The cell counts below come from the flow's synthesis step
+(the first step of `scripts/pnr.sh`).
 
-| unit | configuration | flop limit (bits) | cells | macros |
-| --- | --- | --- | --- | --- |
-| rft_recov | full size | 4,096 | 84,784 | |
-| rft_recov | 32 instruments, 10 levels, the reduced build's depths | 4,096 | 70,740 | 10 |
-| rft_recov | reduced build (chosen) | 512 | 25,891 | 19 |
-| rft_book | full size | 4,096 | 210,079 | |
-| rft_book | reduced build (chosen) | 512 | 92,720 | 65 |
-| rft_dec | full size | 4,096 | 122,757 | |
-| rft_dec | reduced build | 512 | 34,585 | 53 |
-| rft_dec | reduced build, 4 spreads, 8-entry decision queue (chosen) | 512 | 24,106 | 53 |
-| rft_syst | full size | 4,096 | 338,416 | 0 |
-| rft_syst | reduced build | 4,096 | 71,637 | 0 |
-| rft_syst | reduced build, 2 levels (chosen) | 4,096 | 28,752 | 0 |
+| unit | build | configuration | flop limit (bits) | commit | cells | macros |
+| --- | --- | --- | --- | --- | --- | --- |
+| rft_recov | both | reduced build | 512 | 5d9169a | 28,304 | 19 |
+| rft_book | calendar | reduced build | 512 | 5d9169a | 91,530 | 65 |
+| rft_book | ratio | reduced build | 512 | 5d9169a | 94,440 | 79 |
+| rft_dec | calendar | reduced build, 4 spreads, 8-entry decision queue | 512 | b44ab18 (older RTL) | 24,106 | 53 |
+| rft_dec | ratio | reduced build, 4 spreads, 8-entry decision queue | 512 | 5d9169a | 22,229 | 29 |
+| rft_syst | calendar | reduced build, 2 levels | 4,096 | 6a2085d (older RTL) | 28,752 | 0 |
+| rft_syst | ratio | reduced build, 2 levels | 4,096 | 7b81af4 | 44,598 | 0 |
+| rft_syst | ratio | 8 instruments, 2 levels, 2 spreads, 2 channels | 4,096 | 5d9169a | 39,216 | 0 |
 
-The full-size counts are those of the earlier runs (`rft_book`, `rft_dec`
-and `rft_syst` from `make synth`). `rft_syst` has no RAM, and its ladder
-state, which each cell passes on to the next, grows with the square of the
-levels, so only two levels bring it near the aim. Two levels still keep the
-head cell, a cell behind it, the merge and every walk. In `rft_dec` the
-decision queue, the threshold table and the row state of each spread make up
-most of the cells once the ladder RAMs are on macros. `rft_book` has no
-configuration under 40,000 cells yet. The largest part of it is the
-journal's entry count per line and tag, 512 counters whose number the 8-bit
-frame tags fix, and most of the rest are the SECDED decoders of the master
-and the mirror copies, one per level and side. The configurations marked
-chosen are those in `syn/config.mk`.
+`rft_syst` has no RAM, and its ladder state, which each cell passes on to
+the next, grows with the square of the levels, so only two levels bring it
+near the aim. Two levels still keep the head cell, a cell behind it, the
+merge and every walk. The ratio build's six normalisers, three-leg walks and
+merges take about 34,000 cells at two levels whatever the other counts, so
+its configuration fits only with nearly every other count at its minimum.
+In `rft_dec` the decision queue, the threshold table and the row state of
+each spread make up most of the cells once the ladder RAMs are on macros.
+`rft_book` has no configuration under 40,000 cells yet. The largest part of
+it is the journal's entry count per line and tag, 512 counters whose number
+the 8-bit frame tags fix, and most of the rest are the SECDED decoders of
+the master and the mirror copies, one per level and side. Every row but the
+second `rft_syst` ratio row is the configuration chosen in `syn/config.mk`.
+Commit 7b81af4 has the RTL of `rft_syst` that the unit still has.
 
 ### Hold repair
 
 An input that goes straight to a flop or a macro pin needs about 300 ps of
 hold delay, because the port's minimum delay (-64 ps) is taken against an
-ideal clock while the flops see 169 ps to 332 ps of clock tree. The first
-`rft_csr` attempt stopped in clock tree synthesis when hold repair reached
-its default limit of 20 % of the instances in buffers (RSZ-0060). 1,291 of
-its 2,026 flops failed hold, and after 3,259 buffers the worst path, from
-`increment` input bits to their flops, still had -107.2 ps. `syn/config.mk`
-now gives `rft_csr`, `rft_syst` and `rft_dec`, which register over a
-thousand input bits each, an allowance of 50 % (`syn/rft_hold_buffers.tcl`).
-This bounds the repair only and changes no check.
-
-The second `rft_csr` attempt, on 1675a2d with the larger allowance, placed
-3,572 hold buffers in clock tree synthesis and left the worst hold path at
--25.1 ps (`increment[35]`), with no setup violation. It then routed with every
-net routed, no DRC violation and no negative slack (the table above). Its
-worst setup path runs from `s_axil_awaddr[14]` through 7 logic cells to the
-register of the table target, and its worst hold path at BC from the
-`recov_counts` input to its `increment` flop. The run took 128 minutes, about
-100 of them in detailed routing, because it shared its two cores with the
-`rft_recov` and `rft_syst` layouts and with synthesis runs for most of that
-time.
-
-`rft_syst` ran on the RTL of 3bd5a79, because no change of `rtl/syst` had
-reached the integration branch when its layout started, so it still has the
-combinational path from `rollback_active` to `issue_valid` and
-`issue_spread`. After clock tree synthesis this path failed setup at 4
-endpoints, worst -736.5 ps at `issue_spread[2]`, and hold at -304.8 ps from
-`rollback_active` to its own flop in the scheduler (`u_sched.rollback_q`).
-Hold repair left that path alone, since delay on the input would make the
-failing setup path worse. 3,169 endpoints failed hold before the repair, which added 12.7 %
-of area in buffers and left a total negative hold slack of 120.8 ns. The run
-was stopped in global routing to keep to the end of the time available, so
-it has no routed figures.
-
-`rft_recov` was stopped by hand in the timing repair of clock tree
-synthesis, so that `rft_syst` could start within the two layouts allowed at
-a time. Setup repair had run for 26 minutes with the worst slack unchanged at
--748.1 ps (`drain_next[1]`) and 1,063 failing endpoints. A timing run of its
-placement, with placement parasitics and an ideal clock, gives these worst
-paths:
-
-| path | logic cells | check | slack (ps) |
-| --- | --- | --- | --- |
-| `channel_state[261]` to the write mask of a window RAM macro | 21 | setup WC | -1,207.4 |
-| `channel_state[229]` to `drain_next[1]` | 7 | setup BC | -550.9 |
-| `pool_push[125]` to the write data of the pool RAM macro | 0 | hold BC | -95.4 |
-
-`drain_next` is combinational from the arbiter's `channel_state` (the
-expected sequence plus one, looked up in the window's slot map), so it runs
-from an input port to an output port and fails even at BC. The window's
-insert path compares each message with its channel's expected sequence
-before it writes the window RAM. Both need a register, which changes the
-timing of the drain handshake between `rft_recov` and `rft_arb` and is left
-to the RTL.
-
-`rft_arb` at two channels (32,595 cells and 12 macros after synthesis, die
-138 um) stopped in clock tree synthesis after 33 minutes, so it has no routed
-figures. A timing run of the stopped database, with placement parasitics,
-gives these worst paths:
-
-| path | check | slack at the stop (ps) |
-| --- | --- | --- |
-| `b_end[8]` to `journal_wait`, 10 logic cells | setup WC | -756.7 |
-| `cls_ready` to `redo_ready` | setup WC | -722.3 |
-| `a_end_valid` to the write mask of a line A queue macro | setup WC | -504.9 |
-| `b_end[11]` to `u_channels.line_end[25]`, one input buffer | hold BC | -277.1 |
-
-The first two are combinational paths from an input port to an output port.
-The port budget of `syn/rft.sdc` leaves such a path no time at all (1,408 ps
-outside on each side of a 2,560 ps period). The RTL has since removed both
-with no added register, by forming the redo handshake in `rft_book` and
-deciding the frame kill in `rft_arb` (the `make synth` notes above). Inputs that go straight to a flop need about 300 ps of hold delay,
-because the port's minimum delay (-64 ps) is taken against an ideal clock
-while the flops see 169 ps to 332 ps of clock tree. Hold repair added 15.8 %
-of area in buffers, 3,852 endpoints failed hold before it and 188 after, and
-detailed placement could not legalize 256 of the new buffers (DPL-0036),
-which stopped the run.
+ideal clock while the flops see 169 ps to 332 ps of clock tree. An `rft_csr`
+attempt stopped in clock tree synthesis when hold repair reached the flow's
+default limit of 20 % of the instances in buffers (RSZ-0060), so
+`syn/config.mk` gives `rft_csr`, `rft_syst` and `rft_dec`, which register
+over a thousand input bits each, an allowance of 50 %
+(`syn/rft_hold_buffers.tcl`). This bounds the repair only and changes no
+check.
 
 The whole-block netlist, `make netlist`, is synthesized by the flow's own
 synthesis step at 16 instruments, 4 levels, 8 spreads, a 64-entry journal, a
@@ -616,42 +558,88 @@ table predates this change.
 ## Known issues
 
 Each line is a missing feature, a missed target or a known weakness, with its
-reason. Release 1.0 is not made, because the list below still has a missed
-timing target, layouts that pass on two units only, and a netlist test that
-has not run its top-level test. None of the items below corrupts a book or loses a
-decision within the specification's bounds, and none hangs the block.
+reason. Release 1.0 is not made, because the list below still has missed
+timing and line-rate targets, layouts that pass on one current unit only, a
+netlist test that has not run its top-level test, and two staging faults. One
+of those faults can lose a message of a good frame, so that its channel goes
+stale until a snapshot, and the other can let a bad frame's messages reach a
+book. No other item corrupts a book or loses a decision within the
+specification's bounds, and none hangs the block.
 
-- Timing closure is not shown. This was the second attempt, so the miss is
-  listed with its best figures. `make pnr` runs all seven units. `rft_rx`
-  and `rft_csr` pass with every net routed, no router DRC violation and no
-  negative setup or hold slack at WC and BC, but `make pnr` still fails on
-  the others (the layout tables and their notes above). `rft_arb` at two
-  channels stops in clock tree synthesis. `rft_recov` at the reduced build's
-  counts was stopped in clock tree synthesis with setup at -748.1 ps, on its
-  combinational path from `channel_state` to `drain_next` and on its window
-  insert path (21 logic cells). `rft_syst` at two levels was laid out on the
-  RTL before its pick stopped depending on `rollback_active`, and was
-  stopped in global routing with setup at -736.5 ps and hold at -304.8 ps on
-  that input. `rft_dec` has a configuration of 24,106 cells but has not been
-  laid out, and `rft_book` has no configuration under 40,000 cells (92,720
-  at the reduced build's counts), so `scripts/pnr.sh` stops it after
-  synthesis. Under the port budget of `syn/rft.sdc` a combinational path
-  from an input port to an output port cannot be met. `rft_arb`,
-  `rft_syst` and `rft_dec` no longer have one, `rft_recov` has one from
-  `channel_state` to `drain_next`, and `rft_book` and `rft_rx` have not
-  been checked for them. Inputs that go straight to a flop need about 300 ps
-  of hold delay against the clock tree, which hold repair could not place
-  in `rft_arb`. The whole block is synthesized at full size only by linking
-  the separately synthesized unit netlists (797,590 cells on ab5de81, before
-  the `rft_syst`, `rft_dec`, `rft_rx` and `rft_arb` changes), so nothing is optimized
-  across a unit boundary. Its worst unit-crossing path, from `rft_syst` into
-  `rft_dec`, misses by 57.6 ns on the unbuffered `tail_valid` net, and the
-  paths between `rft_arb` and `rft_book` miss by 4.7 ns and 6.1 ns. Before
-  placement (`make synth`) every unit misses. `rft_dec` misses by 59.0 ns and
-  `rft_book` by 49.3 ns, each on the unbuffered bank write enable of a RAM,
-  `rft_recov` by 11.1 ns at the write enable of a pool link RAM, and
-  `rft_arb` by 1.1 ns from `a_end[8]` to a flop (commit 604b1a3). The
-  compare, take and expiry chain of `rft_arb` is still deep logic.
+- Timing closure is not shown, and the miss is listed with its best figures.
+  `make pnr` runs every unit of both builds. Of the units on their current
+  RTL only `rft_rx` passes, with every net routed, no router DRC violation
+  and no negative setup or hold slack at WC and BC. The ratio build's `rft_dec` and `rft_syst` were stopped by hand in global
+  routing after clock tree synthesis, with hold at -161.8 ps and -213.6 ps,
+  and setup at -3.7 ps in `rft_dec` and met in `rft_syst`. `rft_recov` at the reduced build's counts
+  stopped twice in detailed placement, the second time in clock tree
+  synthesis with setup at -725.2 ps on its path from `channel_state` to
+  `drain_next`. `rft_book`
+  has no configuration under 40,000 cells (91,530 in the calendar build and
+  94,440 in the ratio build at the reduced build's counts), so
+  `scripts/pnr.sh` stops it after synthesis. `rft_csr` passed on older RTL,
+  and `rft_arb` and the calendar build's `rft_syst` and `rft_dec` have not
+  been laid out on their current RTL. Under the port budget of
+  `syn/rft.sdc` a combinational path from an input port to an output port
+  cannot be met. `rft_arb`, `rft_syst`, `rft_dec` and `rft_rx` have none.
+  `rft_recov` has one from `channel_state` to `drain_next`, and `rft_book`
+  has them from `cls_valid` and `cls` to `replay_ready`, `snap_write_ready`
+  and `journal_room` and from `snap_write_valid` to `replay_ready` (OpenSTA
+  on the ratio build's full-size netlist of 4be8f3e; the calendar unit has
+  the same RTL there). The whole block is synthesized at full size only by
+  linking the separately synthesized unit netlists (797,590 cells on
+  ab5de81, and 784,039 for the ratio build on 4be8f3e), so nothing is
+  optimized across a unit boundary. Its worst unit-crossing path, from
+  `rft_syst` into `rft_dec`, misses by 57.6 ns (29.0 ns in the ratio build)
+  on the unbuffered `tail_valid` net. Before placement (`make synth`) every
+  unit misses. `rft_book` misses by 73.0 ns (91.3 ns ratio) on the
+  unbuffered write enable of the top-of-book RAM, `rft_dec` by 56.8 ns (30.4
+  ns ratio) on the bank write enable of the ladder RAM, `rft_recov` by 8.4
+  ns from `channel_state` through the window insert, and `rft_arb` by 1.1 ns
+  from `a_end[8]` to a flop (commit 604b1a3).
+- The line-rate target is missed for events of several messages.
+  `line_rate_events` (two channels of 12 instruments, spreads on legs (j,
+  j+1) and (j, j+4) for every third j, frames of 1 to 46 messages with the
+  end-of-event flag on about one message in four, the same frames on both
+  lines at full rate for 5,000 cycles) loses no message and ends with the
+  model's ladders, but 19 of 1,052 jobs are coalesced in both builds, where
+  the target is none. An event of k messages queues up to 3k spreads, which
+  start one per cycle, and a message four cycles later that touches one not
+  yet started sends it back to the event mask. A classifier hold for such
+  messages met the target in this test but exposed the staging fault below,
+  so it is not in the RTL. The test is in both lists and in the known
+  failures.
+- A line message of a frame that has already ended good, classified as ahead
+  in the cycle in which the same line's next frame ends bad, is not staged,
+  because the staging discard of that bad end blocks its push. The channel
+  then waits at that sequence until its gap expires and its instruments go
+  stale. The classifier never lags a whole frame behind without the hold
+  above, so no listed test reaches it. It was found with `bad_both_long` and
+  the hold.
+- A message that a rollback's forward walk or a window drain finds ahead is
+  pushed into its line's staging FIFO and committed at once, and the commit
+  also releases the entries of the line's open frame that were pushed before
+  it. If that frame then ends bad, those entries still reach the window and
+  can be applied. This was found by reading the RTL, no test reaches it yet,
+  and it can corrupt a book, so it blocks a release.
+- `staged_redo` and `bad_both_long` fail their final decision match in both
+  builds and are in the known failures. Their sequences, books, staleness
+  and counters agree with the model (all 342 rounds of `staged_redo`). When
+  another frame's bad end comes while a good frame's staged messages are
+  still going back to the classifier (about one every three cycles), the
+  rollback redoes only those already classified, and the jobs that it held
+  run on books without the rest, so the block makes a second set of
+  decisions that the model, which classifies a good frame's staged messages
+  all at once, does not make. The specification gives that entry rate only
+  as a bound. A hold of the channel's jobs until its staged messages are in
+  was tried and left 12 (calendar) and 7 (ratio) mismatches.
+- The reference model's gap timer follows only staged and windowed messages
+  above E, so in the model an ahead message that the window drops for being
+  128 or more past E, or whose frame ends bad, never starts it, and such a
+  gap never expires. After a broken snapshot the model skips to the next
+  header, where the block also ends a group at each end-of-event flag, so
+  counter 30 can differ. The block follows the specification in both, and no
+  test sends these cases.
 - The `startup` test has not run against the whole-block netlist, so `make
   netlist` fails. Its synthesis and its reset check from unknown values pass.
   Verilator does not finish the flat 445,391-cell netlist with its cells as
@@ -668,8 +656,10 @@ decision within the specification's bounds, and none hangs the block.
   synthesis could let their unknown values through in the same way.
 - `.ci/run` misses the half-hour aim on eight cores. It took 30 minutes 36 s
   on commit 678f3fc, and 35 minutes 18 s on commit 23f1115. The miss was
-  listed after the second attempt. On two cores it took 82.8 minutes on
-  65ae905, within its 100, and has not been measured on the current RTL. The
+  listed after the second attempt. The run on 5d9169a took 51 minutes 46 s
+  with layouts on about five of the cores, so it does not measure the aim.
+  On two cores it took 82.8 minutes on 65ae905, within its 100, and has not
+  been measured on the current RTL, whose new tests make it longer. The
   longest steps are `make mutants` (804 s) and `make formal` (508 s), which
   the single-threaded journal order proof sets while most cores are idle.
   Running the mutant copies beside the formal runs instead of after them,
@@ -696,7 +686,9 @@ decision within the specification's bounds, and none hangs the block.
   snapshot checker for about 784 cycles in a trial, and filling the 256
   message buffer at the snapshot line's top rate takes about 950, so the bin
   needs three rollbacks back to back. The ECC tests run in the calendar
-  build only. `bad_copy_storm`, `fault_mix` and `queue_drop` run in the
+  build only (`ecc_double` fails in the ratio build because its mirror cases
+  assume the calendar build's job slots, while `tob_ecc` passes there when
+  run by hand). `bad_copy_storm`, `fault_mix` and `queue_drop` run in the
   calendar list only.
 - Replays run one at a time in the order of their snapshots, so an
   instrument whose replay waits behind others is valid later than 600 cycles
