@@ -1884,6 +1884,7 @@ module rft_tb_top;
   `include "rft_tb_cover_tests.svh"
   `include "rft_tb_table_tests.svh"
   `include "rft_tb_timing_tests.svh"
+  `include "rft_tb_staging_tests.svh"
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "startup";
@@ -1916,6 +1917,7 @@ module rft_tb_top;
       if (!handled) run_table_test(test_name, handled);
       if (!handled) run_order_test(test_name, handled);
       if (!handled) run_timing_test(test_name, handled);
+      if (!handled) run_staging_test(test_name, handled);
       if (!handled) run_test(test_name);
     end
     check_event_latency(0);
