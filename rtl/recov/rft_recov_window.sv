@@ -55,15 +55,6 @@ module rft_recov_window
   typedef logic [LAP_W-1:0] lap_t;
   typedef logic [SLOT_W+LAP_W-1:0] place_t;
 
-  // A staged entry is compared with E again at the insert when it is a line
-  // message or its frame was still open when it was classified. A line
-  // message can reach the classifier a cycle or two after its frame's good
-  // end, but it belongs to the frame as much as the ones before it.
-  typedef struct packed {
-    rft_cls_t entry;
-    logic     recheck;
-  } staged_t;
-
   function automatic logic seq_lt(input seq_t a, input seq_t b);
     return rft_seq_lt(RFT_SEQ_W'(a), RFT_SEQ_W'(b), SEQ_W);
   endfunction
@@ -98,45 +89,54 @@ module rft_recov_window
   end
 
   // Staging
-  logic    [1:0] stage_push;
-  logic    [1:0] stage_commit;
-  logic    [1:0] stage_discard;
-  logic    [1:0] stage_full;
-  logic    [1:0] stage_valid;
-  logic    [1:0] stage_ready;
-  staged_t [1:0] stage_out;
-  logic          ahead_open;
-  logic          ahead_good;
-  logic          stage_overflow;
+  // A line message, or a redone one of the line's open frame, waits in its
+  // line's FIFO for the frame's verdict. A line message whose frame has
+  // already ended good is pushed and committed at once. No later frame of
+  // that line can have staged entries yet, because rft_arb classifies a
+  // line's messages in arrival order.
+  logic     [1:0] stage_push;
+  logic     [1:0] stage_commit;
+  logic     [1:0] stage_discard;
+  logic     [1:0] stage_full;
+  logic     [1:0] stage_valid;
+  logic     [1:0] stage_ready;
+  rft_cls_t [1:0] stage_out;
+  logic           ahead_open;
+  logic           ahead_good;
+  logic           ahead_staged;
+  logic           ahead_settled;
+  logic           stage_overflow;
 
-  assign ahead_open = ahead.tag[TAG_W-1:0] == next_tag(last_end[ahead.line]);
+  // A drained entry's frame ended good long ago, so its tag can be the
+  // line's open tag again after a wrap. A redone line message keeps its
+  // tag in the journal, which a line never hands out again meanwhile.
+  assign ahead_open = ahead.source != RFT_SRC_DRAIN &&
+      ahead.tag[TAG_W-1:0] == next_tag(last_end[ahead.line]);
   assign ahead_good = ended_good[ahead.line][ahead.tag[TAG_W-1:0]];
+  assign ahead_staged = ahead_open || (ahead.source == RFT_SRC_LINE && ahead_good);
+  assign ahead_settled = ahead_valid && ahead.source != RFT_SRC_LINE && !ahead_open;
 
-  // A message whose frame has already ended good is pushed and committed at
-  // once. No later frame of that line can have staged entries yet, because
-  // rft_arb classifies a line's messages in arrival order.
   always_comb begin
     for (int unsigned line = 0; line < 2; line++) begin
       logic mine;
       mine = ahead_valid && ahead.line == line[0];
       stage_discard[line] = end_valid[line] && !frame_end[line].good;
-      stage_push[line] = mine && (ahead_open || ahead_good) && !stage_full[line] &&
-          !stage_discard[line];
+      stage_push[line] = mine && ahead_staged && !stage_full[line] && !stage_discard[line];
       stage_commit[line] = (end_valid[line] && frame_end[line].good) ||
           (stage_push[line] && !ahead_open);
     end
-    stage_overflow = ahead_valid && (ahead_open || ahead_good) && stage_full[ahead.line];
+    stage_overflow = ahead_valid && ahead_staged && stage_full[ahead.line];
   end
 
   for (genvar line = 0; line < 2; line++) begin : g_stage
     rft_recov_frame_fifo #(
-        .data_t(staged_t),
+        .data_t(rft_cls_t),
         .DEPTH (CFG.staging_depth)
     ) u_stage (
         .clk(clk),
         .rst_n(rst_n),
         .push(stage_push[line]),
-        .push_data('{entry: ahead, recheck: ahead_open || ahead.source == RFT_SRC_LINE}),
+        .push_data(ahead),
         .full(stage_full[line]),
         .commit(stage_commit[line]),
         .discard(stage_discard[line]),
@@ -147,24 +147,41 @@ module rft_recov_window
     );
   end
 
-  // Window insertion, one staged entry per cycle, lines taken in turn
-  // An entry waits while its channel has not started, because the start from
-  // the first good frame reaches channel_state a cycle after the commit. An
-  // entry to recheck waits out a rollback, so that it meets the E that the
-  // redo leaves, and while an earlier one is still on its way to the drain
-  // FIFO.
+  // Redone and drained entries of ended frames
+  // These wait a cycle in their own register and take the insert ahead of
+  // the FIFOs. rft_arb sends at most one ahead entry per cycle, so the
+  // register is always free again when the next one comes.
+  logic     settled_valid;
+  rft_cls_t settled_entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) settled_valid <= 1'b0;
+    else settled_valid <= ahead_settled;
+  end
+
+  always_ff @(posedge clk) begin
+    if (ahead_settled) settled_entry <= ahead;
+  end
+
+  // Window insertion, one entry per cycle, staged lines taken in turn
+  // A staged entry waits while its channel has not started, because the
+  // start from the first good frame reaches channel_state a cycle after the
+  // commit. It is compared with E again at the insert, so it also waits out
+  // a rollback, to meet the E that the redo leaves, and while an earlier one
+  // is still on its way to the drain FIFO. A line message can reach the
+  // classifier a cycle or two after its frame's good end, but it belongs to
+  // the frame as much as the ones before it.
   logic       direct_valid;
   logic [1:0] stage_go;
 
   for (genvar line = 0; line < 2; line++) begin : g_go
-    assign stage_go[line] = stage_valid[line] &&
-        channel_state[stage_out[line].entry.channel].started &&
-        !((rollback_active || direct_valid) && stage_out[line].recheck);
+    assign stage_go[line] = stage_valid[line] && !settled_valid &&
+        channel_state[stage_out[line].channel].started && !rollback_active && !direct_valid;
   end
 
   logic           turn_b;
   logic           insert;
-  staged_t        insert_staged;
+  logic           insert_recheck;
   rft_cls_t       insert_entry;
   channel_index_t insert_channel;
   seq_t           insert_seq;
@@ -183,9 +200,10 @@ module rft_recov_window
     else if (stage_go[0]) stage_ready[0] = 1'b1;
   end
 
-  assign insert = stage_ready != '0;
-  assign insert_staged = stage_ready[1] ? stage_out[1] : stage_out[0];
-  assign insert_entry = insert_staged.entry;
+  assign insert = settled_valid || stage_ready != '0;
+  assign insert_recheck = !settled_valid;
+  assign insert_entry = settled_valid ? settled_entry :
+      (stage_ready[1] ? stage_out[1] : stage_out[0]);
   assign insert_channel = channel_index_t'(insert_entry.channel);
   assign insert_seq = insert_entry.msg.seq[SEQ_W-1:0];
   assign insert_expected = channel_state[insert_entry.channel].expected[SEQ_W-1:0];
@@ -195,17 +213,17 @@ module rft_recov_window
   assign insert_far = !insert_passed && insert_distance >= seq_t'(DEPTH);
   assign insert_expiring = expiry_valid && expiry_channel == insert_entry.channel;
 
-  // An entry to recheck that E has reached goes back to the classifier,
-  // because the copy that moved E can still be rolled back. A redone or
-  // drained entry of a frame that had ended good was ahead of E when it was
+  // A staged entry that E has reached goes back to the classifier, because
+  // the copy that moved E can still be rolled back. A redone or drained
+  // entry of a frame that had ended good was ahead of E when it was
   // classified, so it is written to its slot even when E has passed it since.
   // A rollback that rewinds E to it then drains it.
-  assign insert_direct = insert && insert_staged.recheck && insert_reached && !insert_expiring;
+  assign insert_direct = insert && insert_recheck && insert_reached && !insert_expiring;
   assign insert_write = insert && !insert_direct && !insert_far && !insert_expiring;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) turn_b <= 1'b0;
-    else if (insert) turn_b <= !stage_ready[1];
+    else if (stage_ready != '0) turn_b <= !stage_ready[1];
   end
 
   // Slot flags and drain engine
@@ -414,10 +432,22 @@ module rft_recov_window
   assert property (drain_held);
   assert property (one_stage_pop);
 
+  // Entries of ended frames stay out of the staging FIFOs and are never held
+  property staged_line_or_open;
+    @(posedge clk) disable iff (!rst_n)
+        stage_push != '0 |-> ahead.source == RFT_SRC_LINE || ahead_open;
+  endproperty
+  property settled_on_started;
+    @(posedge clk) disable iff (!rst_n)
+        settled_valid |-> channel_state[settled_entry.channel].started && stage_ready == '0;
+  endproperty
+  assert property (staged_line_or_open);
+  assert property (settled_on_started);
+
   // Reclassified entries: checked outside rollbacks, one at a time, and
   // never pushed beside a window read
   property recheck_after_rollback;
-    @(posedge clk) disable iff (!rst_n) insert && insert_staged.recheck |-> !rollback_active;
+    @(posedge clk) disable iff (!rst_n) insert && insert_recheck |-> !rollback_active;
   endproperty
   property direct_held;
     @(posedge clk) disable iff (!rst_n) direct_valid && !direct_push |=> direct_valid && $stable(
