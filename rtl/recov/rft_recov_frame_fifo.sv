@@ -26,6 +26,7 @@ module rft_recov_frame_fifo #(
   logic [PTR_W-1:0] write_ptr;
   logic [PTR_W-1:0] commit_ptr;
   logic [PTR_W-1:0] read_ptr;
+  logic [PTR_W-1:0] base_ptr;
   logic [PTR_W-1:0] used;
   logic             do_push;
   logic             do_read;
@@ -33,7 +34,12 @@ module rft_recov_frame_fifo #(
 
   assign used = write_ptr - read_ptr;
   assign full = used == PTR_W'(DEPTH);
-  assign do_push = push && !full && !discard && !flush;
+
+  // A discard rewinds to the commit pointer first, so a push beside it lands
+  // at the discarded frame's place. Only a push that commits at once may come
+  // with a discard, and the frame that ends then has pushed nothing.
+  assign base_ptr = discard ? commit_ptr : write_ptr;
+  assign do_push = push && !full && !flush && (!discard || commit);
   assign do_read = (read_ptr != commit_ptr) && (!out_valid || out_ready) && !flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -46,9 +52,8 @@ module rft_recov_frame_fifo #(
       commit_ptr <= '0;
       read_ptr   <= '0;
     end else begin
-      if (discard) write_ptr <= commit_ptr;
-      else if (do_push) write_ptr <= write_ptr + 1'b1;
-      if (commit && !discard) commit_ptr <= do_push ? write_ptr + 1'b1 : write_ptr;
+      write_ptr <= base_ptr + PTR_W'(do_push);
+      if (commit) commit_ptr <= base_ptr + PTR_W'(do_push);
       if (do_read) read_ptr <= read_ptr + 1'b1;
     end
   end
@@ -88,12 +93,12 @@ module rft_recov_frame_fifo #(
         out_data
     );
   endproperty
-  property no_push_on_discard;
-    @(posedge clk) disable iff (!rst_n) !(push && discard);
+  property push_beside_discard;
+    @(posedge clk) disable iff (!rst_n) push && discard |-> commit && write_ptr == commit_ptr;
   endproperty
   assert property (pointers_ordered);
   assert property (out_held);
-  assert property (no_push_on_discard);
+  assert property (push_beside_discard);
 `endif
 
 endmodule

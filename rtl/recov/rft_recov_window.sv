@@ -91,9 +91,9 @@ module rft_recov_window
   // Staging
   // A line message, or a redone one of the line's open frame, waits in its
   // line's FIFO for the frame's verdict. A line message whose frame has
-  // already ended good is pushed and committed at once. No later frame of
-  // that line can have staged entries yet, because rft_arb classifies a
-  // line's messages in arrival order.
+  // already ended good is pushed and committed at once, even beside a bad
+  // end of the line's next frame. That frame has staged nothing yet, because
+  // rft_arb classifies a line's messages in arrival order.
   logic     [1:0] stage_push;
   logic     [1:0] stage_commit;
   logic     [1:0] stage_discard;
@@ -121,7 +121,8 @@ module rft_recov_window
       logic mine;
       mine = ahead_valid && ahead.line == line[0];
       stage_discard[line] = end_valid[line] && !frame_end[line].good;
-      stage_push[line] = mine && ahead_staged && !stage_full[line] && !stage_discard[line];
+      stage_push[line] = mine && ahead_staged && !stage_full[line] &&
+          !(stage_discard[line] && ahead_open);
       stage_commit[line] = (end_valid[line] && frame_end[line].good) ||
           (stage_push[line] && !ahead_open);
     end
