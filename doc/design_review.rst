@@ -372,17 +372,20 @@ cases in that document.
        staging discard for that bad end blocks its push, the sequence is lost
        and the channel waits for its gap to expire.
      - major
-     - None yet. The push of such a message must go ahead of the discard,
-       because the frame that ended bad has staged nothing yet. Listed.
-     - ``bad_both_long`` with the classifier hold of DR-36 (trial only)
+     - The staging FIFO rewinds to its commit pointer first and then takes a
+       push that commits at once, because the frame that ended bad has
+       staged nothing yet.
+     - ``staged_lag_bad`` (both builds; its sequence checks pass, and its
+       ahead count is listed as a known failure)
    * - DR-38
      - A message that a rollback's forward walk or a window drain finds ahead
        is pushed into its line's staging FIFO and committed at once. The
        commit also releases entries of the line's open frame pushed before
        it, so they reach the window even if that frame then ends bad.
      - critical
-     - None yet, found by reading. Listed, and it blocks a release.
-     - none
+     - Redone and drained entries of ended frames go to the window insert
+       through a register of their own and never enter a staging FIFO.
+     - ``staged_open_bad`` (both builds)
    * - DR-39
      - Another frame's bad end comes while a good frame's staged messages are
        still going back to the classifier. Its rollback redoes only those
