@@ -560,10 +560,8 @@ table predates this change.
 Each line is a missing feature, a missed target or a known weakness, with its
 reason. Release 1.0 is not made, because the list below still has missed
 timing and line-rate targets, layouts that pass on one current unit only, a
-netlist test that has not run its top-level test, and two staging faults. One
-of those faults can lose a message of a good frame, so that its channel goes
-stale until a snapshot, and the other can let a bad frame's messages reach a
-book. No other item corrupts a book or loses a decision within the
+netlist test that has not run its top-level test, and the decision and
+counter mismatches of DR-39 and `staged_lag_bad`. No item corrupts a book or loses a decision within the
 specification's bounds, and none hangs the block.
 
 - Timing closure is not shown, and the miss is listed with its best figures.
