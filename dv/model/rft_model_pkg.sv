@@ -194,6 +194,11 @@ package rft_model_pkg;
     int unsigned event_serial;
     int job_source[2];
 
+    // Open frames that delivered the events of a job held back by a rollback, and those whose
+    // entries the running replay converted
+    int deferred_source[RFT_SPREADS_MAX][2];
+    int replay_source[2];
+
     // Staged messages of good frames waiting to enter the window, per line, and the model time
     // from which the next one may enter
     rft_model_waiting_t entering[2][$];
@@ -282,6 +287,7 @@ package rft_model_pkg;
       pending.delete();
       for (int s = 0; s < RFT_SPREADS_MAX; s++) begin
         deferred[s] = 0;
+        deferred_source[s] = '{-1, -1};
         version[s] = 0;
         pub_valid[s] = '0;
         pub_tags[s] = '0;
@@ -301,6 +307,7 @@ package rft_model_pkg;
       job_serial = 0;
       event_serial = 0;
       job_source = '{-1, -1};
+      replay_source = '{-1, -1};
       for (int l = 0; l < 2; l++) entering[l].delete();
       entry_free = 0;
       entry_line = 1;
@@ -1508,7 +1515,13 @@ package rft_model_pkg;
             masked = 1;
           end
         end
-        if (!masked) run_job(s);
+        if (!masked) begin
+          int saved[2] = job_source;
+          job_source = deferred_source[s];
+          run_job(s);
+          job_source = saved;
+        end
+        deferred_source[s] = '{-1, -1};
       end
     endfunction
 
@@ -1658,7 +1671,12 @@ package rft_model_pkg;
       rows[i][RFT_SIDE_ASK] = ask_row;
       snap_held[i] = seq_le(ch_c[c], s);
       snap_seq[i] = s;
-      if (replay(i, s)) make_valid(i);
+      replay_source = '{-1, -1};
+      if (replay(i, s)) begin
+        job_source = replay_source;
+        make_valid(i);
+        job_source = '{-1, -1};
+      end
     endfunction
 
     // Replays buffered incrementals above S, pool first and then journal.
@@ -1686,6 +1704,8 @@ package rft_model_pkg;
             journal[j].saved = saved;
             journal[j].converted = 1;
             journal[j].set_stale = 0;
+            if (journal[j].line < 2 && journal[j].open_at_cls && !frames[journal[j].frame].ended)
+              replay_source[journal[j].line] = journal[j].frame;
           end else begin
             journal[j].kind = KIND_FAILED;
             journal[j].set_stale = 0;
@@ -1778,6 +1798,7 @@ package rft_model_pkg;
       bit [RFT_KINDS-1:0] valid;
       if (in_rollback) begin
         deferred[s] = 1;
+        for (int l = 0; l < 2; l++) if (job_source[l] >= 0) deferred_source[s][l] = job_source[l];
         return;
       end
       job_serial++;
