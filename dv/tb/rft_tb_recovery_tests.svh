@@ -995,6 +995,337 @@ task automatic test_random_faults(int count);
   check_all();
 endtask
 
+// Rounds in which a rollback of one line's bad frame redoes the other line's shadows of its
+// copy while the copy is still open. Each round sends twelve messages on channel 0, and the
+// copy's last message waits in its last beat until long after the rollback. In a lag round the
+// bad frame leads and the copy follows 10 or 12 cycles behind, so that with 12 one copy message
+// completes in the cycle of the bad tlast beat. In a partly round the copy delivers the first
+// two messages and then falls 15 cycles behind. A twice round has two bad frames on the other
+// line, each leading the copy by 10 cycles, and an early round is a lag round whose bad frame
+// is held open while a snapshot replays its entries. In a stale round instrument 1 is stale at
+// every rollback, so the walk buffers the copy's messages, and a snapshot from before them
+// replays them while the copy is still open.
+localparam int COPY_LAG = 0;
+localparam int COPY_PARTLY = 1;
+localparam int COPY_TWICE = 2;
+localparam int COPY_EARLY = 3;
+localparam int COPY_MESSAGES = 12;
+localparam int COPY_SECOND = 160;
+
+int copy_rounds = 0;
+int copy_decisions = 0;
+int copy_wrong_tags = 0;
+
+// Copy of some of the messages: 0 as they are, 1 quantities raised by 50, 2 other quantities
+function automatic rft_tb_frame copy_frame(rft_msg_t msgs[$], int first, int count, int change);
+  rft_tb_frame frame;
+  frame = plain_frame(0);
+  for (int k = first; k < first + count; k++) begin
+    rft_msg_t msg;
+    msg = msgs[k];
+    if (msg.op != RFT_OP_DELETE && change == 1) msg.quantity = msg.quantity + 50;
+    if (msg.op != RFT_OP_DELETE && change == 2) msg.quantity = msg.quantity % 40 + 1;
+    frame.add(msg);
+  end
+  return frame;
+endfunction
+
+// A frame whose first beat goes out at the given position of the line queue, with idle cycles
+// after the listed beats
+function automatic rft_tb_sent place_spaced(int line, int first_beat, rft_tb_frame frame,
+                                            bit mac_bad, int gaps[int]);
+  rft_tb_sent rec;
+  int span;
+  if (stim.line_q[line].size() > first_beat)
+    stim.error($sformatf("line %0d is busy at beat %0d of its queue", line, first_beat));
+  stim.pad_line(line, first_beat);
+  rec = new;
+  rec.line = line;
+  rec.mac_bad = mac_bad;
+  frame.build(rec.bytes);
+  rec.ip_offset = frame.vlan ? 18 : 14;
+  span = (rec.bytes.size() + 7) / 8;
+  foreach (gaps[i]) span += gaps[i];
+  rec.timed_out = (span - 1 >= int'(stim.duration_limit[15:0]));
+  stim.sent[stim.sent_count] = rec;
+  frame_beats(stim.line_q[line], rec.bytes, stim.sent_count, mac_bad, gaps);
+  stim.sent_count++;
+  return rec;
+endfunction
+
+function automatic longint spaced_end(rft_tb_sent rec, int gaps[int]);
+  longint last;
+  last = rec.first_cycle + longint'((rec.bytes.size() + 7) / 8) - 1;
+  foreach (gaps[i]) last += longint'(gaps[i]);
+  return last;
+endfunction
+
+function automatic bit tag_listed(bit [7:0] tag, int tags[$]);
+  foreach (tags[i]) if (int'(tag) == tags[i]) return 1;
+  return 0;
+endfunction
+
+// Decisions that left after the first bad end and no later than the copy's tlast beat, other
+// than those of the bad frames. Each came from a job that started while the copy was open and
+// its messages were in the books, so it carries the copy's tag for its line, and it is
+// cancelled exactly when the copy ends bad. The model's decisions of that span must agree.
+task automatic check_copy_tags(string what, int first_index, int copy_line, int copy_tag,
+                               bit copy_good, longint window_start, longint window_end,
+                               int bad_tags[$]);
+  int count;
+  longint offset;
+  rft_model_decision_t records[$];
+  count = 0;
+  for (int d = first_index; d < decisions.size(); d++) begin
+    bit [7:0] tag;
+    bit [7:0] other;
+    if (decisions[d].cycle <= window_start || decisions[d].cycle > window_end) continue;
+    tag   = copy_line ? decisions[d].tag_b : decisions[d].tag_a;
+    other = copy_line ? decisions[d].tag_a : decisions[d].tag_b;
+    if (tag_listed(other, bad_tags)) continue;
+    count++;
+    if (int'(tag) != copy_tag) begin
+      copy_wrong_tags++;
+      fail($sformatf("%s: decision %0d at %0d (spread %0d dir %0d) has line %s tag %0d, the open copy's is %0d",
+                     what, decisions[d].number, decisions[d].cycle, decisions[d].spread,
+                     decisions[d].direction, copy_line ? "B" : "A", tag, copy_tag));
+    end
+    if (!copy_good && !decisions[d].cancelled)
+      fail($sformatf("%s: decision %0d at %0d survives the retract of the copy", what,
+                     decisions[d].number, decisions[d].cycle));
+    if (copy_good && decisions[d].cancelled)
+      fail($sformatf("%s: decision %0d at %0d of the good copy was cancelled", what,
+                     decisions[d].number, decisions[d].cycle));
+  end
+  copy_decisions += count;
+  if (count == 0) fail($sformatf("%s: no decision while the copy was open", what));
+  if (verbose) $display("[%0d] %s: %0d decisions while the copy was open", now, what, count);
+
+  // The model decides at once, in the cycle of the event end, bad end or snapshot end
+  model_sync();
+  model.flush();
+  offset = now - longint'(model.now);
+  foreach (model_decisions[i]) records.push_back(model_decisions[i]);
+  foreach (model.decisions[i]) records.push_back(model.decisions[i]);
+  foreach (records[i]) begin
+    bit [7:0] tag;
+    bit [7:0] other;
+    longint made;
+    made = longint'(records[i].made) + offset;
+    if (made < window_start || made >= window_end) continue;
+    tag   = copy_line ? records[i].tags.tag_b : records[i].tags.tag_a;
+    other = copy_line ? records[i].tags.tag_a : records[i].tags.tag_b;
+    if (tag_listed(other, bad_tags)) continue;
+    if (int'(tag) != copy_tag)
+      fail($sformatf("%s: model decision %0d made at %0d has line %s tag %0d, the open copy's is %0d",
+                     what, records[i].number, made, copy_line ? "B" : "A", tag, copy_tag));
+  end
+endtask
+
+task automatic wait_rollback_done();
+  bit [31:0] status;
+  do reg_read(RFT_REG_STATUS, status); while (status[0]);
+endtask
+
+// Snapshot of instrument 1 from before the round's messages, decided and replayed while the
+// copy is open
+task automatic replay_while_open(string what, bit [31:0] seq, gen_side_t book[2],
+                                 longint must_end);
+  rft_tb_sent snap_rec;
+  bit [31:0] data;
+  snap_rec = stim.queue_frame(LINE_SNAP, book_snapshot(1, seq, book));
+  wait_ended(snap_rec);
+  wait_cycles(80);
+  model_sync();
+  if (model.is_stale(1)) fail($sformatf("%s: the model refused the snapshot at %0d", what, seq));
+  reg_read(RFT_REG_STALE_BASE, data);
+  if (data[1]) fail($sformatf("%s: instrument 1 stale after the snapshot at %0d", what, seq));
+  if (now >= must_end)
+    stim.error($sformatf("%s: the snapshot was replayed at %0d, not before %0d", what, now,
+                         must_end));
+endtask
+
+task automatic open_copy_round(string what, int kind, int copy_line, int lag, bit stale,
+                               bit copy_good);
+  rft_msg_t good[$];
+  rft_tb_frame copy;
+  rft_tb_sent copy_rec;
+  rft_tb_sent bad_rec[$];
+  int bad_line;
+  int bad_first[$];
+  int bad_count[$];
+  int bad_hold[$];
+  int copy_first;
+  int copy_gaps[int];
+  int copy_beats;
+  int copy_end_position;
+  int last_bad_position;
+  int bad_tags[$];
+  int base;
+  int first_index;
+  gen_side_t old_book[2];
+  bit [31:0] old_seq;
+  longint bad_end[$];
+  longint copy_end;
+
+  bad_line = 1 - copy_line;
+  if (stale) begin
+    make_stale(1);
+    old_book = stim.gen_book[1];
+    old_seq  = stim.next_seq[0] - 1;
+  end
+
+  // Events of three, then of two and of one, so that the channel is between events while the
+  // copy waits for its last beat. All are on instrument 1 when it is stale, with their ends on
+  // instrument 3 in a stale round of two bad frames.
+  for (int k = 0; k < COPY_MESSAGES; k++) begin
+    bit last_of_event;
+    int instrument;
+    last_of_event = (k % 3 == 2 && k < 9) || k >= COPY_MESSAGES - 2;
+    if (!stale) instrument = urand(0, 3);
+    else if (kind == COPY_TWICE && last_of_event) instrument = 3;
+    else instrument = 1;
+    good.push_back(stim.gen_random_op(instrument, last_of_event));
+  end
+
+  // Queue positions
+  copy_beats = last_beat(COPY_MESSAGES) + 1;
+  case (kind)
+    COPY_PARTLY: begin
+      copy_first = 0;
+      copy_gaps[message_beat(1)] = 20;
+      bad_first.push_back(5);
+      bad_count.push_back(COPY_MESSAGES);
+      bad_hold.push_back(0);
+    end
+    COPY_TWICE: begin
+      copy_first = 10;
+      copy_gaps[message_beat(5)] = COPY_SECOND - 24;
+      bad_first.push_back(0);
+      bad_count.push_back(6);
+      bad_hold.push_back(30);
+      bad_first.push_back(COPY_SECOND);
+      bad_count.push_back(COPY_MESSAGES - 6);
+      bad_hold.push_back(40);
+    end
+    default: begin
+      copy_first = lag;
+      bad_first.push_back(0);
+      bad_count.push_back(COPY_MESSAGES);
+      bad_hold.push_back(kind == COPY_EARLY ? 300 : 0);
+    end
+  endcase
+
+  // The copy's last beat waits long enough for a snapshot after the last rollback
+  last_bad_position = bad_first[$] + last_beat(bad_count[$]) + bad_hold[$];
+  copy_end_position = copy_first + copy_beats - 1;
+  foreach (copy_gaps[i]) copy_end_position += copy_gaps[i];
+  copy_gaps[copy_beats-2] = last_bad_position + (stale ? 500 : 200) - copy_end_position;
+
+  stim.align_lines();
+  base = stim.line_q[0].size();
+  first_index = decisions.size();
+  copy = copy_frame(good, 0, COPY_MESSAGES, copy_good ? 0 : 2);
+  foreach (bad_first[f]) begin
+    int first;
+    int gaps[int];
+    first = (f == 0) ? 0 : 6;
+    if (bad_hold[f] > 0) gaps[last_beat(bad_count[f])-1] = bad_hold[f];
+    bad_rec.push_back(place_spaced(bad_line, base + bad_first[f],
+                                   copy_frame(good, first, bad_count[f], 1), 1, gaps));
+  end
+  copy_rec = place_spaced(copy_line, base + copy_first, copy, !copy_good, copy_gaps);
+  while (!copy_rec.started || !bad_rec[$].started) @(posedge clk);
+  foreach (bad_rec[f]) begin
+    int gaps[int];
+    if (bad_hold[f] > 0) gaps[last_beat(bad_count[f])-1] = bad_hold[f];
+    bad_end.push_back(spaced_end(bad_rec[f], gaps));
+    bad_tags.push_back(bad_rec[f].tag);
+  end
+  copy_end = spaced_end(copy_rec, copy_gaps);
+  if (verbose)
+    $display("[%0d] %s: copy line %0d tag %0d ends at %0d, first bad end at %0d", now, what,
+             copy_line, copy_rec.tag, copy_end, bad_end[0]);
+
+  // A snapshot of the bad frame's buffered entries before its bad end
+  if (kind == COPY_EARLY) begin
+    wait_classified(copy_rec, COPY_MESSAGES - 1);
+    wait_cycles(10);
+    replay_while_open({what, ", before the bad end"}, old_seq, old_book, bad_end[0] - 20);
+  end
+
+  // After the last rollback the copy's messages are in the journal, and a stale round replays
+  // them
+  while (now <= bad_end[$] + 2) @(posedge clk);
+  wait_rollback_done();
+  wait_classified(copy_rec, COPY_MESSAGES - 1);
+  wait_cycles(30);
+  if (stale) replay_while_open({what, ", copy open"}, old_seq, old_book, copy_end - 20);
+  wait_ended(copy_rec);
+  wait_lines();
+  wait_quiet();
+  check_copy_tags(what, first_index, copy_line, copy_rec.tag, copy_good, bad_end[0], copy_end,
+                  bad_tags);
+  copy_rounds++;
+
+  // The good messages after a bad copy, and instrument 1 back from a snapshot
+  if (!copy_good) begin
+    stim.queue_pair(copy_frame(good, 0, COPY_MESSAGES, 0), 3);
+    wait_lines();
+    wait_quiet();
+    model_sync();
+    if (model.is_stale(1)) recover(1);
+  end
+  check_books();
+  check_ladders();
+endtask
+
+task automatic open_copy_setup();
+  configure(1);
+  reg_write(RFT_REG_DURATION_LIMIT, 8000);
+  reg_write(RFT_REG_GAP_TIMEOUT, 100000);
+  start_books();
+  stim.queue_event(0, 1);
+  wait_quiet();
+endtask
+
+function automatic void open_copy_summary();
+  $display("OPENCOPY %s seed=%0d build=%s: %0d rounds, %0d decisions while the copy was open, %0d with another tag",
+           test_name, seed, BUILD_NAME, copy_rounds, copy_decisions, copy_wrong_tags);
+endfunction
+
+// The copy ends bad, and instrument 1 is stale at every rollback
+task automatic test_redo_open_tag_stale();
+  open_copy_setup();
+  open_copy_round("lag 10, copy on A", COPY_LAG, 0, 10, 1, 0);
+  open_copy_round("lag 12, copy on B", COPY_LAG, 1, 12, 1, 0);
+  open_copy_round("partly, copy on A", COPY_PARTLY, 0, 0, 1, 0);
+  open_copy_round("partly, copy on B", COPY_PARTLY, 1, 0, 1, 0);
+  open_copy_round("twice, copy on A", COPY_TWICE, 0, 0, 1, 0);
+  open_copy_round("twice, copy on B", COPY_TWICE, 1, 0, 1, 0);
+  open_copy_round("early, copy on A", COPY_EARLY, 0, 10, 1, 0);
+  open_copy_round("early, copy on B", COPY_EARLY, 1, 12, 1, 0);
+  open_copy_summary();
+  stim.queue_event(0, 3);
+  check_all();
+endtask
+
+// The copy ends good
+task automatic test_redo_open_tag_good();
+  open_copy_setup();
+  open_copy_round("lag 10, copy on A", COPY_LAG, 0, 10, 0, 1);
+  open_copy_round("lag 12, copy on B", COPY_LAG, 1, 12, 0, 1);
+  open_copy_round("stale, lag 10, copy on A", COPY_LAG, 0, 10, 1, 1);
+  open_copy_round("partly, copy on B", COPY_PARTLY, 1, 0, 0, 1);
+  open_copy_round("stale, partly, copy on A", COPY_PARTLY, 0, 0, 1, 1);
+  open_copy_round("twice, copy on A", COPY_TWICE, 0, 0, 0, 1);
+  open_copy_round("stale, twice, copy on B", COPY_TWICE, 1, 0, 1, 1);
+  open_copy_round("stale, early, copy on B", COPY_EARLY, 1, 12, 1, 1);
+  open_copy_summary();
+  stim.queue_event(0, 3);
+  check_all();
+endtask
+
 task automatic run_recovery_test(string name);
   case (name)
     "retract_stall": test_retract_stall();
@@ -1007,6 +1338,8 @@ task automatic run_recovery_test(string name);
     "replay_into_journal": test_replay_into_journal();
     "snapshot_kept_redo": test_snapshot_kept_redo();
     "random_faults": test_random_faults(1000);
+    "redo_open_tag_stale": test_redo_open_tag_stale();
+    "redo_open_tag_good": test_redo_open_tag_good();
     default: run_cover_test(name);
   endcase
 endtask
