@@ -226,6 +226,8 @@ module tb_book;
   // Per line frame state
   bit [7:0] open_tag[2];
   longint ended_at[2][256];
+  // Edge of each frame's end, good or bad
+  longint closed_at[2][256];
   logic [7:0] spec_model[2];
   int spec_serial[2];
   int serial = 0;
@@ -256,6 +258,11 @@ module tb_book;
     if (errors == 0) first_error = what;
     errors++;
     if (errors <= 5) $display("  [%0d] %s: %s", cycle, test_name, what);
+  endfunction
+
+  // The frame's end reached the book before the given edge
+  function automatic bit frame_closed(int line, bit [7:0] tag, longint edge_p);
+    return closed_at[line][tag] >= 0 && closed_at[line][tag] < edge_p;
   endfunction
 
   function automatic rft_level_t level_word(int price, int quantity);
@@ -705,6 +712,7 @@ module tb_book;
       a_end_valid = 1'b1;
       a_end = end_queue[0].pop_front();
       ended_at[0][a_end.tag] = a_end.good ? edge_p : -1;
+      closed_at[0][a_end.tag] = edge_p;
       if (!a_end.good) begin
         frame_bad[0][a_end.tag] = 1;
         bad_tags[0].push_back(a_end.tag);
@@ -715,6 +723,7 @@ module tb_book;
       b_end_valid = 1'b1;
       b_end = end_queue[1].pop_front();
       ended_at[1][b_end.tag] = b_end.good ? edge_p : -1;
+      closed_at[1][b_end.tag] = edge_p;
       if (!b_end.good) begin
         frame_bad[1][b_end.tag] = 1;
         bad_tags[1].push_back(b_end.tag);
@@ -774,12 +783,16 @@ module tb_book;
       journal.push_back(item);
       applied_count += int'(item.kind == RFT_JOURNAL_APPLIED);
       journal_serial.push_back(serial);
-      if (cls.cls == RFT_CLS_APPLY && cls.source == RFT_SRC_LINE) begin
-        spec_model[cls.line]  = cls.tag;
-        spec_serial[cls.line] = serial;
-      end else if (cls.cls == RFT_CLS_APPLY && cls.source == RFT_SRC_REDO &&
-                   spec_model[cls.line] == cls.tag) begin
-        spec_serial[cls.line] = serial;
+      // A redo is classified again, so it gives its line the tag of a frame that has not
+      // ended, and the tag of an ended frame stays with the frame's moved entry. An end at
+      // the same edge as the transfer comes after it.
+      if (cls.cls == RFT_CLS_APPLY && cls.source != RFT_SRC_DRAIN) begin
+        bit redo_open;
+        redo_open = cls.source == RFT_SRC_REDO && !frame_closed(cls.line, cls.tag, edge_p);
+        if (cls.source == RFT_SRC_LINE || redo_open || spec_model[cls.line] == cls.tag) begin
+          spec_model[cls.line]  = cls.tag;
+          spec_serial[cls.line] = serial;
+        end
       end
       serial++;
       if (redo_cls_queue.size() > 0) void'(redo_cls_queue.pop_front());
@@ -932,6 +945,7 @@ module tb_book;
     end_queue[line].push_back(e);
     open_tag[line] = (open_tag[line] == 8'd255) ? 8'd1 : open_tag[line] + 8'd1;
     ended_at[line][open_tag[line]] = -1;
+    closed_at[line][open_tag[line]] = -1;
     frame_bad[line][open_tag[line]] = 0;
   endtask
 
@@ -1114,6 +1128,7 @@ module tb_book;
       spec_serial[line] = -1;
       for (int t = 0; t < 256; t++) begin
         ended_at[line][t]  = -1;
+        closed_at[line][t] = -1;
         frame_bad[line][t] = 0;
       end
     end
@@ -1857,6 +1872,147 @@ module tb_book;
     end_test();
   endtask
 
+  task automatic expect_tags(string when, logic [7:0] tag_a, logic [7:0] tag_b);
+    if (spec_tags.tag_a !== tag_a || spec_tags.tag_b !== tag_b)
+      fail($sformatf(
+           "%s: spec_tags %0d %0d, expected %0d %0d",
+           when,
+           spec_tags.tag_a,
+           spec_tags.tag_b,
+           tag_a,
+           tag_b
+           ));
+  endtask
+
+  // One line's frame applies, the other line's open frame copies it as shadows, and the first
+  // frame ends bad. The forward walk applies or buffers the copies, so the copying line's tag
+  // names its open frame from then until that frame's entries leave the journal.
+  task automatic test_redo_open_tag();
+    rft_cls_t first[$];
+    bit [7:0] frame_a;
+    bit [7:0] frame_b;
+    bit [7:0] older_b;
+    begin_test("redo_open_tag");
+    for (int i = 0; i < N; i++) snapshot(i, ladder(BID, 100, 6), ladder(ASK, 120, 6));
+    wait_idle();
+    auto_end = 0;
+    redo_promote = 1;
+
+    // Line A's open frame takes tag 5
+    for (int n = 0; n < 4; n++) end_frame(0);
+    wait_idle();
+    frame_a = open_tag[0];
+    if (frame_a != 8'd5) fail($sformatf("line A opened tag %0d, expected 5", frame_a));
+
+    // Applied copies: B's frame applies six messages and A's copies of them are shadows
+    first.delete();
+    for (int n = 0; n < 6; n++) begin
+      first.push_back(make_cls(RFT_OP_CHANGE, n % 4, ASK, 0, 120, 1 + n, RFT_CLS_APPLY, 1));
+      send(first[n]);
+    end
+    for (int n = 0; n < 6; n++) begin
+      rft_cls_t copy = first[n];
+      copy.line = 1'b0;
+      copy.tag = frame_a;
+      copy.cls = RFT_CLS_SHADOW;
+      copy.msg.quantity = 32'(21 + n);
+      send(copy);
+    end
+    wait_idle();
+    expect_tags("before B's verdict", 0, open_tag[1]);
+    end_frame(1, 0);
+    wait_idle();
+    expect_tags("after the redo", frame_a, 0);
+
+    // B's next frame applies and ends good while A's frame stays open. Its entries wait
+    // behind A's, so B keeps its tag until A's rollback lets them retire.
+    frame_b = open_tag[1];
+    send(make_cls(RFT_OP_CHANGE, 6, BID, 0, 100, 3, RFT_CLS_APPLY, 1));
+    send(make_cls(RFT_OP_CHANGE, 7, BID, 0, 100, 4, RFT_CLS_APPLY, 1));
+    wait_idle();
+    wait_cycles(30);
+    expect_tags("A's frame still open", frame_a, frame_b);
+    end_frame(1);
+    wait_idle();
+    expect_tags("B's next frame ended", frame_a, frame_b);
+    end_frame(0, 0);
+    wait_idle();
+    expect_tags("after A's rollback", 0, 0);
+    check_all_mirrors();
+    check_master();
+
+    // Buffered copies: the same with two stale instruments, so the redo buffers A's copies
+    frame_a  = open_tag[0];
+    stale[4] = 1'b1;
+    stale[5] = 1'b1;
+    first.delete();
+    for (int n = 0; n < 4; n++) begin
+      first.push_back(make_cls(RFT_OP_ADD, 4 + n % 2, BID, 0, 101 + n, 2, RFT_CLS_APPLY, 1));
+      send(first[n]);
+    end
+    for (int n = 0; n < 4; n++) begin
+      rft_cls_t copy = first[n];
+      copy.line = 1'b0;
+      copy.tag  = frame_a;
+      copy.cls  = RFT_CLS_SHADOW;
+      send(copy);
+    end
+    wait_idle();
+    end_frame(1, 0);
+    wait_idle();
+    expect_tags("after the buffering redo", frame_a, 0);
+    foreach (journal[j]) begin
+      if (journal[j].entry.line == 0 && journal[j].kind != RFT_JOURNAL_BUFFERED)
+        fail("a redone copy was not buffered");
+    end
+    wait_cycles(30);
+    expect_tags("A's buffered frame still open", frame_a, 0);
+    end_frame(0);
+    wait_idle();
+    expect_tags("A's buffered frame retired", 0, 0);
+    stale[4] = 1'b0;
+    stale[5] = 1'b0;
+
+    // Swapped lines: A's frame applies and ends bad. B's entries of an earlier frame that
+    // ended good wait behind it and are redone in the walk, B's open frame copies A's frame,
+    // and B's tag then names the open frame, also after the earlier frame's entries retire.
+    first.delete();
+    for (int n = 0; n < 4; n++) begin
+      first.push_back(make_cls(RFT_OP_CHANGE, n, BID, 0, 100, 5 + n, RFT_CLS_APPLY, 0));
+      send(first[n]);
+    end
+    older_b = open_tag[1];
+    send(make_cls(RFT_OP_CHANGE, 6, ASK, 0, 120, 8, RFT_CLS_APPLY, 1));
+    send(make_cls(RFT_OP_CHANGE, 7, ASK, 0, 120, 9, RFT_CLS_APPLY, 1));
+    wait_idle();
+    end_frame(1);
+    wait_idle();
+    expect_tags("B's earlier frame ended", open_tag[0], older_b);
+    frame_b = open_tag[1];
+    for (int n = 0; n < 4; n++) begin
+      rft_cls_t copy = first[n];
+      copy.line = 1'b1;
+      copy.tag = frame_b;
+      copy.cls = RFT_CLS_SHADOW;
+      copy.msg.quantity = 32'(15 + n);
+      send(copy);
+    end
+    wait_idle();
+    end_frame(0, 0);
+    wait_idle();
+    expect_tags("after the swapped redo", 0, frame_b);
+    wait_cycles(30);
+    expect_tags("B's frame still open", 0, frame_b);
+    end_frame(1, 0);
+    wait_idle();
+    expect_tags("after B's rollback", 0, 0);
+    check_all_mirrors();
+    check_master();
+    redo_promote = 0;
+    auto_end = 1;
+    end_test();
+  endtask
+
   // Random traffic on a fixed seed, with the mirrors read every cycle
   task automatic test_random(int seed, int operations);
     int unused;
@@ -2229,6 +2385,7 @@ module tb_book;
     test_rollback();
     test_rollback_order();
     test_bad_burst();
+    test_redo_open_tag();
     test_held();
     test_table_channel();
     test_journal_replay();
