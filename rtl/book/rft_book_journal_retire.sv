@@ -172,8 +172,21 @@ module rft_book_journal_retire
   end
 
   // Speculative tags
+  // A redo is classified again, so a redone apply or buffering of a frame that has not ended
+  // takes the line's tag as a line apply does. A redone entry of the tagged frame after its
+  // end keeps the tag and only moves the index to its new place. A frame end in the cycle of
+  // the allocation is not seen yet, as for a line apply.
   logic [1:0][IDX_W-1:0] spec_index;
   logic [1:0][RFT_TAG_W-1:0] spec_tag;
+  logic [1:0] spec_take;
+
+  always_comb begin
+    for (int unsigned line = 0; line < 2; line++) begin
+      spec_take[line] = alloc_valid && alloc_apply && (alloc_line == 1'(line)) &&
+          ((alloc_source == RFT_SRC_LINE) || ((alloc_source == RFT_SRC_REDO) &&
+          (!ended[line][tag_index(alloc_tag)] || (spec_tag[line] == alloc_tag))));
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -181,13 +194,8 @@ module rft_book_journal_retire
       spec_tag   <= '0;
     end else begin
       for (int unsigned line = 0; line < 2; line++) begin
-        if (alloc_valid && alloc_apply && (alloc_line == 1'(line)) &&
-            (alloc_source == RFT_SRC_LINE)) begin
+        if (spec_take[line]) begin
           spec_tag[line]   <= alloc_tag;
-          spec_index[line] <= alloc_index;
-        end else if (alloc_valid && alloc_apply && (alloc_line == 1'(line)) &&
-                     (alloc_source == RFT_SRC_REDO) && (spec_tag[line] == alloc_tag)) begin
-          // A redone entry keeps the tag it set and moves to its new place
           spec_index[line] <= alloc_index;
         end else if (retire_now && (front_index == spec_index[line]) &&
                      (front_entry.cls.line == 1'(line))) begin
@@ -245,6 +253,51 @@ module rft_book_journal_retire
         retire_now && !front_good |-> front_entry.kind == RFT_JOURNAL_SHADOW;
   endproperty
   assert property (bad_frame_walked);
+
+  // Tag of the open frame
+  // Apply-class entries are counted per line and tag from their allocation until they retire
+  // or the back walk passes them, drained ones aside. While the journal holds such an entry of
+  // a frame that has not ended, the line's tag must name that frame. The check runs outside
+  // rollbacks, which is when jobs start and take the tags.
+  logic [1:0][TAGS-1:0][COUNT_W-1:0] open_count;
+  logic [1:0]                        open_frame_tagged;
+  logic                              count_in;
+  logic                              count_out;
+
+  assign count_in = alloc_valid && alloc_apply && (alloc_source != RFT_SRC_DRAIN);
+  assign count_out = (retire_now || (state == WALK_BACK && pop)) &&
+      (front_entry.kind != RFT_JOURNAL_SHADOW) && (front_entry.cls.source != RFT_SRC_DRAIN);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_count <= '0;
+    end else begin
+      for (int unsigned line = 0; line < 2; line++) begin
+        for (int unsigned t = 0; t < TAGS; t++) begin
+          open_count[line][t] <= open_count[line][t] +
+              COUNT_W'(count_in && (alloc_line == 1'(line)) && (32'(tag_index(alloc_tag)) == t)) -
+              COUNT_W'(count_out && (front_entry.cls.line == 1'(line)) &&
+                       (32'(tag_index(front_entry.cls.tag)) == t));
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned line = 0; line < 2; line++) begin
+      open_frame_tagged[line] = 1'b1;
+      for (int unsigned t = 0; t < TAGS; t++) begin
+        if (open_count[line][t] != '0 && !ended[line][t] && (32'(spec_tag[line]) != t)) begin
+          open_frame_tagged[line] = 1'b0;
+        end
+      end
+    end
+  end
+
+  property open_frame_tag;
+    @(posedge clk) disable iff (!rst_n) normal |-> (open_frame_tagged == 2'b11);
+  endproperty
+  assert property (open_frame_tag);
 
 `endif
 
