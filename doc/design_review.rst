@@ -427,6 +427,22 @@ cases in that document.
        keeps a slot with its tag, and every later end of the line is counted
        and rolled back without a walk, in turn.
      - ``bad_end_burst`` (both builds), ``rft_book`` unit test ``bad_burst``
+   * - DR-42
+     - Line B's frame of 15 messages ends bad while line A's copy (tag 5)
+       is still open, with 12 of A's copies in the journal as shadows. The
+       rollback's forward walk applies them, but only a line apply set a
+       line's speculative tag, so the six jobs that start after the rollback
+       leave with tag 0 for line A. A's bad end 410 cycles later retracts
+       tag 5 and cancels none of them, although they were computed from its
+       messages.
+     - critical
+     - A redone apply or buffering of a frame that has not ended takes the
+       line's tag as a line apply does. A redone entry of the tagged frame
+       after its end only moves the tag's journal index. The assertion
+       ``open_frame_tag`` checks outside rollbacks that a line with an
+       apply-class entry of an open frame carries that frame's tag.
+     - ``redo_open_tag``, ``redo_open_tag_stale``, ``redo_open_tag_good``
+       (both builds), ``rft_book`` unit test ``redo_open_tag``
 
 Review of the table move
 ------------------------

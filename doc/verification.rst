@@ -198,6 +198,10 @@ entries in the model".
 The tags of every matched decision are checked against the model's record
 of the job's event. For each line the model keeps the last frame from which a
 message of that event was applied or buffered while the frame was open. A
+job that a rollback holds back keeps the frames of the event that queued it,
+including messages that the rollback's forward walk applied again, and a job
+queued when a replay makes an instrument valid takes the open frames of the
+entries that the replay converted. A
 block decision taken from the port no later than two cycles after that
 frame's ``tlast`` beat comes from a job that started before the frame's end
 took effect, so it must carry that frame's tag for the line. Any other tag
@@ -1701,6 +1705,30 @@ must show.
        corrected again. A double error counts in counter 21, makes the
        instrument stale with F at C - 1 and its spreads invalid, is not
        counted again while the instrument is stale, and a snapshot recovers it
+   * - ``redo_open_tag``
+     - one channel, four instruments, three spreads with both thresholds.
+       One line's frame of 10 to 16 messages ends bad while the other line's
+       copy, 4 to 40 cycles behind, is held open for another 150 to 420
+       cycles, so the forward walk applies the copy's shadows. Every decision
+       from the first retract to two cycles after the copy's ``tlast`` beat
+       must carry the copy's tag for its line, and when the copy ends bad its
+       retract must cancel each of them. The model's decisions of that span
+       must agree. Fourteen rounds, both line orders, the first two with the
+       15 messages, 10-cycle lag and 410-cycle hold of the failing case
+   * - ``redo_open_tag_stale``
+     - the same arrangement with 12 messages, where the walk buffers the
+       copy's messages because their instrument is stale, and a snapshot
+       replays them while the copy is open. Rounds with the copy 10 or 12
+       cycles behind (at 12 one copy completes in the cycle of the bad
+       ``tlast`` beat), with the copy delivering the first two messages of an
+       event before it falls behind, and with two bad frames of the first
+       line while the copy stays open, each with both line orders. The copy
+       ends bad, and its retract must cancel every decision made while it
+       was open
+   * - ``redo_open_tag_good``
+     - the rounds of ``redo_open_tag_stale`` and the failing case, with the
+       copy ending good. The decisions made while it was open carry its tag
+       and are never cancelled, and the books end equal to the model's
 
 Run records
 -----------
@@ -1791,3 +1819,47 @@ seed=1``, first decision 14 cycles over 21 events). The same bug on a copy
 of cb0a72f, whose testbench had the window, fails ``startup 1`` with one
 error only (``first decision of an event (spread 1) after 58 cycles``),
 because a late decision was measured against a later event of its spread.
+
+The three ``redo_open_tag`` tests were first run with seed 1 on both builds
+at 5215940, the RTL in which only a line apply set a line's speculative tag
+(``make -C dv/tb build run`` with a one-line list, ``redo_open_tag`` with the
+model of that commit and the other two with the model that keeps the sources
+of held-back jobs). All three fail in both builds, and the model agrees with
+the test's own expectations in every round:
+
+.. list-table:: Runs on 5215940
+   :header-rows: 1
+
+   * - test
+     - calendar build
+     - ratio build
+   * - ``redo_open_tag``
+     - 14 of 14 rounds fail (140 errors). In round 0 decisions 38 to 43
+       leave 79 to 84 cycles after line B's ``tlast`` beat with tags 0/0 and
+       survive the retract of the copy's tag 1. Decision 42 buys spread 0 at
+       -8 for 35, where the good frames give -8 for 23
+     - 14 of 14 rounds fail (147 errors), first decision 40 with tags 0/0
+       while the copy of tag 1 is open
+   * - ``redo_open_tag_stale``
+     - the two rounds in which a snapshot replays the buffered copies fail
+       (22 errors). Decisions 126 to 129 carry tag 0 for line A, whose open
+       copy has tag 22, and survive its retract
+     - the same two rounds fail (20 errors), first decision 126
+   * - ``redo_open_tag_good``
+     - 24 errors, first ``decision 52 at 2087 (spread 2 dir 0) has line A
+       tag 0, the open copy's is 2``. 12 of the 74 decisions made while a
+       copy was open carry the wrong tag
+     - 20 errors, first decision 46, and 10 of 68 decisions wrong
+
+Before the model kept the sources of held-back jobs, the end-of-test tag
+check accepted tag 0 on those decisions, and only the tests' own checks and
+the value match of a bad copy's surviving decisions failed. With the old
+model ``redo_open_tag_good`` reports no tag mismatch at the end, and with
+the current one it reports 12, while ``staged_redo`` and ``bad_both_long``
+give the same errors with either model.
+
+With the mend (commit aca9e20), all three pass in both builds, and the
+``rft_book`` unit test ``redo_open_tag``, which failed at 5215940 with
+``spec_tags 0 0, expected 5 0``, passes with the other 19 unit tests. The
+assertion ``open_frame_tag`` fails in that unit test on the old tag rule and
+holds in the whole unit suite and in the rollback tests of both lists.
