@@ -1180,6 +1180,21 @@ which both ladder checkers import.
        floor raises (their inputs are held idle). The book pipeline is a
        three-cycle delay that picks the journal kind of each apply freely.
        Frames start at least ten cycles apart, as on a real line.
+   * - arb_journal tags
+     - The same harness, where a snapshot may also start the channel while it
+       has not started, so that the first frames apply at once. The checker
+       follows each line's open frame from the frame starts and ends and
+       counts that frame's apply-class entries in the journal, whatever kind
+       the book gives them: one for every allocation of an apply of the frame
+       from its line or from a redo, less
+       one for every apply of the frame that a rollback's forward walk hands
+       back on redo. While the count is not zero, the line's speculative tag
+       must equal the open frame's tag, because that frame holds the line's
+       youngest apply from a frame that had not ended when it was classified.
+     - abc bmc3, bounded to depth 22
+     - Anything after cycle 22. The tag of a line whose open frame has no apply
+       in the journal (0 or the tag of an ended frame), the cycle in which a
+       tag clears, and the tags that the decisions carry.
    * - dec_ports
      - rft_dec's decision stream and ladder read port with every input free
        and reset at any time. m_axis_tvalid and the ladder response valid are
@@ -1211,9 +1226,16 @@ walk applies the bad frame's entries again. At the full tag width of 8 bits a
 line would need 255 frames within one rollback, which the line rate rules
 out, but smaller tag widths are exposed.
 
+The tags task checks only the speculative tag property, and the order and
+reach tasks leave it out. The shortest trace in which a rollback's forward
+walk applies a shadow of the other line's open frame reaches the check at
+step 20, and depth 23 took about 500 s on one core.
+
 The simulation runs bind the checkers as follows. ``sva_book`` runs the unit
-testbench of rft_book with the book_ops and secded checkers, and
-``sva_syst_calendar`` and ``sva_syst_ratio`` run the unit testbench of rft_syst
+testbench of rft_book with the book_ops, secded and speculative tag checkers.
+That testbench gives no frame starts, so the tag checker opens a line's next
+frame at the end of the one before. ``sva_syst_calendar`` and
+``sva_syst_ratio`` run the unit testbench of rft_syst
 with the walk, merge and stale checkers. ``sva_top_*`` runs the top-level tests
 first_cycle, reset_mid, backpressure, random, ab_dup, bad_frame, seq_wrap,
 journal_full and tag_reuse with the ready, AXI4-Lite, stream, request and

@@ -67,7 +67,7 @@ syst_files=(rft_pkg.sv common/rft_inst_table.sv syst/rft_syst_sched.sv syst/rft_
 book_list=$(printf "$rtl/%s " "${book_files[@]}")
 syst_list=$(printf "$rtl/%s " "${syst_files[@]}")
 book_checkers="$root/formal/book_ops/rft_book_ops_check.sv $root/formal/secded/rft_secded_check.sv \
-$root/formal/bind/rft_book_bind.sv"
+$root/formal/arb_journal/rft_spec_tag_check.sv $root/formal/bind/rft_book_bind.sv"
 syst_checkers="$root/formal/common/rft_order_check_pkg.sv \
 $root/formal/syst_walk/rft_syst_walk_check.sv $root/formal/syst_walk/rft_syst_cons_check.sv \
 $root/formal/syst_stale/rft_syst_stale_check.sv $root/formal/bind/rft_syst_bind.sv"
@@ -155,10 +155,11 @@ run_sva_top() {
 
 # Every run with the cores it keeps busy. An smtbmc proof runs its base case and its
 # induction side by side, and a Verilator build uses two jobs. The runs start longest first,
-# the top-level build and its tests, the two journal runs and secded, then the unit builds.
+# the top-level build and its tests, the three journal runs and secded, then the unit builds.
 jobs=(
   "2 run_sva_top"
   "1 run_proof arb_journal arb_journal order"
+  "1 run_proof arb_journal arb_journal tags"
   "1 run_proof arb_journal arb_journal reach"
   "2 run_proof secded secded"
   "2 sva_syst_ratio"

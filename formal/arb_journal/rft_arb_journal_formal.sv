@@ -19,7 +19,8 @@ module rft_arb_journal_formal
         decision_queue_depth: 4,
         tag_width: 3,
         seq_width: 4
-    }
+    },
+    parameter bit SNAPSHOT = 1'b0
 ) (
     input logic                                    clk,
     input logic                                    rst_n,
@@ -32,7 +33,9 @@ module rft_arb_journal_formal
     input rft_journal_kind_e                       apply_kind,
     input rft_level_t                              saved,
     input logic                                    other_op,
-    input logic              [CFG.instruments-1:0] stale
+    input logic              [CFG.instruments-1:0] stale,
+    input logic                                    snapshot_want,
+    input logic              [  CFG.seq_width-1:0] snapshot_seq
 );
 
   localparam int unsigned TAG_W = CFG.tag_width;
@@ -130,7 +133,7 @@ module rft_arb_journal_formal
     );
   end
 
-  // Arbiter, with no snapshot side
+  // Arbiter
   logic                                      cls_valid;
   logic                                      cls_ready;
   rft_cls_t                                  cls;
@@ -150,6 +153,15 @@ module rft_arb_journal_formal
   logic               [   RFT_CHANNEL_W-1:0] expiry_channel;
   rft_channel_state_t [RFT_CHANNELS_MAX-1:0] channel_state;
   rft_arb_counts_t                           arb_counts;
+
+  // Snapshot side: only a channel start, when the task enables it, and only while the
+  // channel has not started, as rft_recov offers it. A start lets the first frames apply at
+  // once, without a good frame to start the channel.
+  logic                                      start_valid;
+  rft_seq_event_t                            start;
+
+  assign start_valid = SNAPSHOT && snapshot_want && !channel_state[0].started;
+  assign start = '{channel: '0, seq: RFT_SEQ_W'(snapshot_seq)};
 
   rft_arb #(
       .CFG(CFG)
@@ -198,8 +210,8 @@ module rft_arb_journal_formal
       .rewind_valid(rewind_valid),
       .rewind(rewind),
       .rollback_active(rollback_active),
-      .start_valid(1'b0),
-      .start('0),
+      .start_valid(start_valid),
+      .start(start),
       .floor_raise_valid(1'b0),
       .floor_raise_channel('0),
       .floor_raise_seq('0),
@@ -354,11 +366,35 @@ module rft_arb_journal_formal
       .cls(cls),
       .rewind_valid(rewind_valid),
       .rewind(rewind),
-      .start_valid(1'b0),
-      .start('0),
+      .start_valid(start_valid),
+      .start(start),
       .expiry_valid(expiry_valid),
       .expiry_channel(expiry_channel),
       .channel_state(channel_state)
+  );
+
+  rft_spec_tag_check #(
+      .CFG(CFG)
+  ) u_spec_tag_check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .a_start_valid(rx_start_valid[RFT_LINE_A]),
+      .a_start(rx_start[RFT_LINE_A]),
+      .b_start_valid(rx_start_valid[RFT_LINE_B]),
+      .b_start(rx_start[RFT_LINE_B]),
+      .a_end_valid(line_end_valid[RFT_LINE_A]),
+      .a_end(line_end[RFT_LINE_A]),
+      .b_end_valid(line_end_valid[RFT_LINE_B]),
+      .b_end(line_end[RFT_LINE_B]),
+      .alloc_valid(take),
+      .alloc_apply(cls.cls == RFT_CLS_APPLY),
+      .alloc_source(cls.source),
+      .alloc_line(cls.line),
+      .alloc_tag(cls.tag),
+      .redo_valid(redo_valid),
+      .redo_ready(!cls_valid || cls_ready),
+      .redo(redo),
+      .spec_tags(spec_tags)
   );
 
   // Reach: an apply taken again after a rollback rewound the channel

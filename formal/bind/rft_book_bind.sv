@@ -1,4 +1,5 @@
-// Proof properties of the book operations and SECDED, bound into the book pipeline for simulation
+// Proof properties of the book operations, SECDED and the speculative tags, bound into the book
+// unit for simulation
 bind rft_book_update rft_book_ops_check #(
     .CFG  (CFG),
     .row_t(row_t)
@@ -40,4 +41,28 @@ bind rft_book_update rft_secded_check u_secded_check (
     .data(s3_write.row[0][0]),
     .first(7'(s3_write.row[0][0][15:0] % 72)),
     .second(7'(s3_write.row[0][0][31:16] % 72))
+);
+
+bind rft_book_journal rft_spec_tag_check #(
+    .CFG(CFG)
+) u_spec_tag_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .a_start_valid(a_start_valid),
+    .a_start(a_start),
+    .b_start_valid(b_start_valid),
+    .b_start(b_start),
+    .a_end_valid(a_end_valid),
+    .a_end(a_end),
+    .b_end_valid(b_end_valid),
+    .b_end(b_end),
+    .alloc_valid(alloc_valid),
+    .alloc_apply(alloc_apply),
+    .alloc_source(alloc_source),
+    .alloc_line(alloc_line),
+    .alloc_tag(alloc_tag),
+    .redo_valid(redo_valid),
+    .redo_ready(redo_ready),
+    .redo(redo),
+    .spec_tags(spec_tags)
 );

@@ -164,13 +164,16 @@ change of timing since then moved every replay scan off the wrap has not been
 traced. The three bins not hit (line queue overflow on A and on B, and a
 snapshot frame dropped for lack of room) are listed under known issues.
 
-Formal proofs, `make formal`: 14 SymbiYosys runs and 12 Verilator runs with
+Formal proofs, `make formal`: 15 SymbiYosys runs and 12 Verilator runs with
 the same properties bound in, run in parallel within `JOBS` (default:
 every core), each failing at its own time limit. The ratio-build walk and
 merge proofs are decided by k-induction with helper assertions at 16-bit leg
 prices, and the classifier with the undo journal is proved to apply every
-sequence exactly once and in order to a depth of 30 cycles. All 26 runs
-pass, in 339 s with four jobs in the clean-clone run of dd9ca02 below. The
+sequence exactly once and in order to a depth of 30 cycles. Its speculative
+tags are checked to a depth of 22 cycles: while the journal holds an apply of
+a line's open frame, the line's tag names that frame. The clean-clone run of
+dd9ca02 below, which had no tags run yet, passed all 26 runs in 339 s with
+four jobs. The
 proofs and what they leave out are
 described in `doc/verification.rst`. Murphi models, `make model` (outside
 CI): all four runs pass.
@@ -761,7 +764,8 @@ specification's bounds, and none hangs the block.
 - Mutant m37 is waived as equivalent by reading, not by an eqy or mcy proof,
   so the table now holds the two waivers that are allowed (m06 and m37).
 - The formal sequencing proof of the classifier with the journal is bounded
-  (30 cycles, 3-bit tags, frames at least 10 cycles apart), the ratio-build
+  (30 cycles, 3-bit tags, frames at least 10 cycles apart), and so is its
+  speculative tag check (22 cycles), the ratio-build
   array proofs use 16-bit leg prices, and the helper assertions of the walk
   proofs run only in the proofs.
 - Tests with line skew, back-pressure, rollbacks, replays or heavy traffic
