@@ -1229,7 +1229,7 @@ out, but smaller tag widths are exposed.
 The tags task checks only the speculative tag property, and the order and
 reach tasks leave it out. The shortest trace in which a rollback's forward
 walk applies a shadow of the other line's open frame reaches the check at
-step 20, and depth 23 took about 500 s on one core.
+step 20, and depth 23 took about 370 s on one core.
 
 The simulation runs bind the checkers as follows. ``sva_book`` runs the unit
 testbench of rft_book with the book_ops, secded and speculative tag checkers.

@@ -13,7 +13,7 @@ reach: depth 30
 # The tags task is bounded to depth 22 and checks the speculative tags alone. A snapshot
 # start lets the first frames apply at once, so the shortest trace in which a rollback's
 # redo applies a shadow of the other line's open frame reaches the check at step 20.
-# Depth 23 took about 500 s on one core.
+# Depth 23 took about 370 s on one core.
 tags: depth 22
 # The limit only stops a hung run. The order run took 415 s to 836 s on our
 # eight-core machine, depending on its load, so 900 s was too close.
