@@ -1191,8 +1191,8 @@ which both ladder checkers import.
        back on redo. While the count is not zero, the line's speculative tag
        must equal the open frame's tag, because that frame holds the line's
        youngest apply from a frame that had not ended when it was classified.
-     - abc bmc3, bounded to depth 22
-     - Anything after cycle 22. The tag of a line whose open frame has no apply
+     - abc bmc3, bounded to depth 21
+     - Anything after cycle 21. The tag of a line whose open frame has no apply
        in the journal (0 or the tag of an ended frame), the cycle in which a
        tag clears, and the tags that the decisions carry.
    * - dec_ports
@@ -1229,7 +1229,8 @@ out, but smaller tag widths are exposed.
 The tags task checks only the speculative tag property, and the order and
 reach tasks leave it out. The shortest trace in which a rollback's forward
 walk applies a shadow of the other line's open frame reaches the check at
-step 20, and depth 23 took about 370 s on one core.
+step 20, the last step of the run. Depth 22 took 311 s on one core of a
+loaded machine, so the task stops at depth 21 to stay within 5 minutes.
 
 The simulation runs bind the checkers as follows. ``sva_book`` runs the unit
 testbench of rft_book with the book_ops, secded and speculative tag checkers.

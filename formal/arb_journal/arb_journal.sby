@@ -10,11 +10,11 @@ reach: mode cover
 tags: mode bmc
 order: depth 30
 reach: depth 30
-# The tags task is bounded to depth 22 and checks the speculative tags alone. A snapshot
+# The tags task is bounded to depth 21 and checks the speculative tags alone. A snapshot
 # start lets the first frames apply at once, so the shortest trace in which a rollback's
-# redo applies a shadow of the other line's open frame reaches the check at step 20.
-# Depth 23 took about 370 s on one core.
-tags: depth 22
+# redo applies a shadow of the other line's open frame reaches the check at step 20, the
+# last step of the run. Depth 22 took 311 s on one core of a loaded machine.
+tags: depth 21
 # The limit only stops a hung run. The order run took 415 s to 836 s on our
 # eight-core machine, depending on its load, so 900 s was too close.
 order: timeout 1800

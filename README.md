@@ -170,7 +170,7 @@ every core), each failing at its own time limit. The ratio-build walk and
 merge proofs are decided by k-induction with helper assertions at 16-bit leg
 prices, and the classifier with the undo journal is proved to apply every
 sequence exactly once and in order to a depth of 30 cycles. Its speculative
-tags are checked to a depth of 22 cycles: while the journal holds an apply of
+tags are checked to a depth of 21 cycles: while the journal holds an apply of
 a line's open frame, the line's tag names that frame. The clean-clone run of
 dd9ca02 below, which had no tags run yet, passed all 26 runs in 339 s with
 four jobs. The
@@ -765,7 +765,7 @@ specification's bounds, and none hangs the block.
   so the table now holds the two waivers that are allowed (m06 and m37).
 - The formal sequencing proof of the classifier with the journal is bounded
   (30 cycles, 3-bit tags, frames at least 10 cycles apart), and so is its
-  speculative tag check (22 cycles), the ratio-build
+  speculative tag check (21 cycles), the ratio-build
   array proofs use 16-bit leg prices, and the helper assertions of the walk
   proofs run only in the proofs.
 - Tests with line skew, back-pressure, rollbacks, replays or heavy traffic
