@@ -584,24 +584,56 @@ specification's bounds, and none hangs the block.
   RAM.
 - `staged_redo` and `bad_both_long` fail their final decision match in both
   builds and are known failures (10 and 78 errors in the calendar build, 12
-  and 76 in the ratio build). Their sequences, books, staleness and counters
-  agree with the model. The model times the staged messages that go back to
-  the classifier as the specification gives them and keeps the decisions of
-  every timing that the specification leaves free. On the RTL before the
-  classifier hold the block still made jobs that none of these timings
-  makes. In `staged_redo` a spread got a second job on the same books after
-  a rollback (calendar, the round at E = 1151), and jobs held by a rollback
-  ran on books that lacked the rest of an event, as if a staged message had
-  entered later than one per two cycles (ratio, the round at E = 1071). In
-  `bad_both_long` spreads 7 and 2 got one job more at an event end of line
-  B's frame near cycle 3,420, which no rule of the specification gives.
-  Whether the recomputation that an undo queues for the channel's next event
-  end may come from an event end inside the forward walk is not said in the
-  specification, and the first case depends on it. With the hold the first
-  mismatches are other decisions (`decision 416 ... has no model decision
-  left to match` in the calendar `staged_redo`, and a tag check of decision
-  520 in the other three runs), which have not been traced, and the hold
-  delays classification in a way that the model does not follow (below).
+  and 76 in the ratio build, the same before and after the mend of the
+  redone tags). Their sequences, books, staleness and counters agree with
+  the model. Traced with waveforms, most of them come from staged entries
+  that reach the classifier later than the model times them. In the
+  calendar `staged_redo` round at E = 1151 line B's good frame ends at cycle
+  7420 and the model sends its staged entries back from 7424, one every two
+  cycles. The block classifies the first at 7428, so at line A's bad verdict
+  (7442) its rollback redoes up to 1161, which ends an event, and the block
+  makes 8 jobs where the model makes 5 (decision 416 has no model decision
+  left to match). In the ratio `bad_both_long` near cycle 3,350 the block
+  drains 1109 to 1120 one per cycle and holds line A's 1121 until 3376, where
+  the model classifies 1121 as ahead between them, so the block applies it
+  while its frame of tag 30 is open and decision 520 carries a tag that the
+  model's job does not. The specification gives the window entry 4 cycles
+  after the `tlast` beat and two cycles more for an entry that goes back to
+  the classifier, but does not bound the wait before that classification
+  plainly, so this is either a block fault or a freedom that the model does
+  not take. Two tag errors in each build come from the line apply fault
+  below. In two more of the ratio build the classifier wait lets line A's
+  1873 and 1874 be applied before their frame's end takes effect, where the
+  model classifies them as ahead on arrival, which the specification
+  allows and the tag check does not accept. The other tag errors of
+  `bad_both_long` (59 in the calendar build and 55 in the ratio build) have
+  not been traced one by one.
+  Earlier, on the RTL before the classifier hold, a spread in `bad_both_long`
+  got one job more at an event end of line B's frame near cycle 3,420, and
+  the hold delays classification in a way that the model does not follow
+  (below).
+- A line apply of a message classified after its frame has ended good (one
+  that waited in the line queue, for example during a rollback) still sets
+  the line's speculative tag. The specification counts only messages
+  classified before their frame ended, so a decision can name a good frame
+  that the specification would leave at 0 (decisions 4133 and 4134 of the
+  calendar `bad_both_long`). A retract never names such a frame, so no
+  cancellation goes wrong.
+- The testbench checks the tags of decisions only. The tags that
+  notifications and ladder rows carry are not compared with the model, and
+  an event whose instrument is buffered makes no decision. The end-of-test
+  retract check looks only at decisions that carry the retracted tag, and
+  the tag check skips frames that ended bad, so a decision that lacks a bad
+  frame's tag is caught by the value match or by a test's own check (as in
+  the `redo_open_tag` tests) and not by a general checker. The first section
+  of the `rft_book` unit test `rollback` puts 18 entries into its 16-entry
+  journal, so the testbench ends both frames itself and the copy takeover
+  that the section describes is not reached.
+- In `rft_recov_window` a redone entry whose frame ends bad after the
+  forward walk has read it and that comes back as ahead goes into the window
+  without a check of its verdict, where a line message is checked. This was
+  found by reading the RTL and may let a bad frame's message be drained and
+  applied a few cycles after its bad end. No test reaches it.
 - `staged_lag_bad` fails its count of ahead messages in both builds: counter
   15 is 2,008 (2,010 ratio) where the specification's lower bound is 2,013
   (the model's 2,397 less the 384 that later bad ends take back). Its
