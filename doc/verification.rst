@@ -1886,3 +1886,14 @@ With the mend (commit aca9e20), all three pass in both builds, and the
 ``spec_tags 0 0, expected 5 0``, passes with the other 19 unit tests. The
 assertion ``open_frame_tag`` fails in that unit test on the old tag rule and
 holds in the whole unit suite and in the rollback tests of both lists.
+
+A sweep of ``random``, ``stress``, ``random_faults``, ``bad_copy_storm``,
+``rollback_overlap``, ``bad_end_pair`` and ``bad_end_burst`` with seeds 101
+to 110 on the calendar build and 101 to 105 on the ratio build (105 runs,
+none of them in the lists) passed every run both at 5215940 and with the
+mend, with the same output. A counter added for the sweep to a copy of the
+model showed that none of these runs makes a decision whose open frame had
+its shadows redone, so the sweep shows only that the mend changes nothing
+there. ``bad_both_long`` reaches that case 48 times with seed 1 and gives
+the same errors before and after the mend with seeds 1 and 101 to 103 (78,
+73, 82 and 91 errors).

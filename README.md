@@ -47,7 +47,8 @@ are in `doc/design.rst`, and the register header for software is
   correction with count and scrub, and a top-of-book readout whose copy is
   checked, counted and rewritten like the others.
 - Speculative application with an undo journal: in-order retirement, the
-  rollback walk (undo, rewind, redo of the other line's shadows), the kept S
+  rollback walk (undo, rewind, redo of the other line's shadows, which then
+  give jobs their open frame's tag as line applies do), the kept S
   of every recovered instrument with held entries, clearing of integrity
   stale marks on undo, retract beats and the squash of exactly the
   decisions whose frame tag is bad. Waiting bad ends are rolled back in
@@ -605,7 +606,14 @@ specification's bounds, and none hangs the block.
   below. In two more of the ratio build the classifier wait lets line A's
   1873 and 1874 be applied before their frame's end takes effect, where the
   model classifies them as ahead on arrival, which the specification
-  allows and the tag check does not accept. The other tag errors of
+  allows and the tag check does not accept. In the calendar
+  `bad_both_long` the first error printed, a tag check of decision 520, is a
+  knock-on of the match: right after the rollbacks of line A's frames 26 and
+  28 the block sends five decisions for spread 0 buy (-6 for 12, cycles
+  3,269 to 3,320) where the model makes none, so every later decision of that
+  value pairs with a later model decision. Whether those are extra jobs of
+  the block or jobs that the model leaves out has not been decided. The
+  other tag errors of
   `bad_both_long` (59 in the calendar build and 55 in the ratio build) have
   not been traced one by one.
   Earlier, on the RTL before the classifier hold, a spread in `bad_both_long`
