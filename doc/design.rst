@@ -1274,8 +1274,8 @@ and passes the configuration of ``dv/netlist/top_cfg.txt`` as ``CFG``:
 Channels, legs, book copies, the decision queue and the tag and sequence
 widths stay at their full size. The testbench uses 16 instruments and 8
 spreads, so every instrument and spread it configures is still there. At
-this configuration the netlist has 445,391 cells, 76 of them register-file
-macros, and its synthesis takes about half an hour.
+this configuration the netlist has about 455,000 cells, 76 of them
+register-file macros, and its synthesis takes about half an hour.
 
 ``make netlist`` synthesizes the netlist and runs two checks on it:
 

@@ -1251,8 +1251,9 @@ vacuous in a cycle whose inputs were not ordered for the whole window, which
 the unit testbenches do not measure.
 
 The table gives the wall-clock seconds of each run in the clean-clone run of
-``.ci/run`` on eight cores with nothing else running (``JOBS=8``), which
-passed all 26 runs in in s. The journal order proof sets that time.
+``.ci/run`` of commit 2007a0d, with ``JOBS=4`` while a synthesis run
+shared the machine. All 27 runs passed in
+521 s, and the journal order proof sets that time.
 
 .. list-table:: Last formal run
    :header-rows: 1
@@ -1262,43 +1263,43 @@ passed all 26 runs in in s. The journal order proof sets that time.
      - time (s)
    * - syst_walk ratio_bid, ratio_ask
      - pass, pass
-     - 50, 46
+     - 35, 35
    * - syst_walk calendar_bid, calendar_ask
      - pass, pass
-     - 18, 22
+     - 14, 16
    * - syst_stale calendar, ratio
      - pass, pass
-     - 3, 5
+     - 2, 3
    * - secded
      - pass
-     - 166
+     - 86
    * - book_ops
      - pass
-     - 5
+     - 3
    * - rx_ports
      - pass
      - 1
    * - csr_axil
      - pass
-     - 42
+     - 25
    * - arb_order
      - pass
-     - 7
-   * - arb_journal order, reach
-     - pass, pass (cover reached)
-     - 566, 207
+     - 4
+   * - arb_journal order, tags, reach
+     - pass, pass, pass (cover reached)
+     - 357, 118, 100
    * - dec_ports
      - pass
-     - 39
+     - 22
    * - sva_book
-     - pass (17 tests)
-     - 122
+     - pass (20 tests)
+     - 109
    * - sva_syst_calendar, sva_syst_ratio
-     - pass (25 and 26 tests)
-     - 109, 150
+     - pass (26 and 27 tests)
+     - 80, 79
    * - sva_top, nine tests
      - pass
-     - 255 with the build
+     - 220 for all nine, with the build
 
 Mutation testing
 ----------------

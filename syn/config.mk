@@ -38,9 +38,8 @@ RFT_FLOP_BITS_rft_recov = 512
 RFT_CFG_rft_dec = '{instruments:16,levels:4,spreads:4,channels:4,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:64,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:8,tag_width:8,seq_width:32}
 RFT_FLOP_BITS_rft_dec = 512
 
-# rft_book at the counts of the reduced build is still far over the limit. The flow's synthesis
-# gives 92,720 cells and 65 macros, against 210,079 cells at full size, so the unit stops after
-# synthesis. The largest part is the journal's entry count per line and tag, 512 counters whose
+# rft_book at the counts of the reduced build is still more than twice the limit, and less than
+# half of its full-size count, so the unit stops after synthesis. The largest part is the journal's entry count per line and tag, 512 counters whose
 # number the 8-bit frame tags fix, and most of the rest are the SECDED decoders of the master and
 # the mirror copies, one per level and side.
 RFT_CFG_rft_book = '{instruments:16,levels:4,spreads:8,channels:4,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:64,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:16,tag_width:8,seq_width:32}
@@ -66,8 +65,7 @@ RFT_CFG_ratio_rft_syst = '{instruments:8,levels:2,spreads:2,channels:2,legs:3,ra
 RFT_CFG_ratio_rft_dec = '{instruments:16,levels:4,spreads:4,channels:4,legs:3,ratio_build:1'b1,book_copies:5,journal_depth:64,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:8,tag_width:8,seq_width:32}
 
 # rft_book at the counts of the reduced build, where the ratio build adds the fifth copy, the
-# mirror of the third leg. The flow's synthesis gives 95,173 cells and 79 macros, so the unit
-# stops after synthesis as the calendar one does.
+# mirror of the third leg. It stops after synthesis as the calendar one does.
 RFT_CFG_ratio_rft_book = '{instruments:16,levels:4,spreads:8,channels:4,legs:3,ratio_build:1'b1,book_copies:5,journal_depth:64,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:16,tag_width:8,seq_width:32}
 
 # The per-unit value can be overridden from the environment, for example to size a run

@@ -111,7 +111,7 @@ Icarus Verilog for the netlist test, and rumur for `make model`.
 ## Measured results
 
 Latency and recovery, measured by `make test` in the top-level testbench, in
-the clean-clone run of commit dd9ca02 below. The testbench keeps a record of
+the clean-clone run of commit 2007a0d below. The testbench keeps a record of
 every event and, at the end of each test and at each reset, fails every event
 of a strict-timing test (array idle, `m_axis_dec_tready` high up to the
 bound) whose first decision beat is late or missing. The first-decision
@@ -137,10 +137,10 @@ interface specification.
 A deliberate test bug on a copy of the RTL that holds every decision 120
 cycles at the head of the decision queue fails `startup` with 21 errors.
 
-`make test` runs 517 tests: the reference model's self-check (252), the
-register header check (5), the unit testbenches of `rft_book` (19) and
-`rft_syst` (53), and the top-level lists of the calendar build (91), the
-ratio build (90) and the reduced build (7). 511 pass, and the six that fail
+`make test` runs 524 tests: the reference model's self-check (252), the
+register header check (5), the unit testbenches of `rft_book` (20) and
+`rft_syst` (53), and the top-level lists of the calendar build (94), the
+ratio build (93) and the reduced build (7). 518 pass, and the six that fail
 are listed in `dv/tests/cases/known_failures.txt` and under known issues
 (`staged_redo`, `bad_both_long` and `staged_lag_bad` in both builds). Each
 suite prints one line per test and a closing `N passed, N failed` line. The
@@ -155,8 +155,8 @@ in `dv/tests/cases/coverage_exclusions`):
 
 | build | lines | branches | cover-point bins hit |
 | --- | --- | --- | --- |
-| calendar | 532 of 533 (99.8%) | 1,320 of 1,361 (97.0%) | 92 of 95 |
-| ratio | 548 of 549 (99.8%) | 1,338 of 1,387 (96.5%) | 88 of 91, 4 excluded |
+| calendar | 534 of 535 (99.8%) | 1,319 of 1,360 (97.0%) | 92 of 95 |
+| ratio | 550 of 551 (99.8%) | 1,337 of 1,386 (96.5%) | 88 of 91, 4 excluded |
 
 The target is 90% of lines and branches. The line not hit in either build
 is the wrap of the ring distance in the journal's replay scan
@@ -172,9 +172,8 @@ merge proofs are decided by k-induction with helper assertions at 16-bit leg
 prices, and the classifier with the undo journal is proved to apply every
 sequence exactly once and in order to a depth of 30 cycles. Its speculative
 tags are checked to a depth of 21 cycles: while the journal holds an apply of
-a line's open frame, the line's tag names that frame. The clean-clone run of
-dd9ca02 below, which had no tags run yet, passed all 26 runs in 339 s with
-four jobs. The
+a line's open frame, the line's tag names that frame. All 27 runs
+pass, in 521 s with four jobs in the clean-clone run of 2007a0d below. The
 proofs and what they leave out are
 described in `doc/verification.rst`. Murphi models, `make model` (outside
 CI): all four runs pass.
@@ -184,7 +183,7 @@ the RTL and run against its own test. The table started with 30 rows. Eight
 left it because later RTL changes removed their lines (among them m09 when
 `rft_book` was split and m30 when the read handshake of `rft_csr` took
 `ar_fire`), and eight were drawn anew (m31 to m38). In the clean-clone run
-of dd9ca02 below all 30 rows were judged on that RTL: 28 were killed, 11 of
+of 2007a0d below all 30 rows were judged on that RTL: 28 were killed, 11 of
 them through an assertion and 1 through the cycle watchdog, and m06 and m37
 survived and are waived with their reasons (`doc/verification.rst` lists
 every row). The `rft_book` unit testbench has a cycle watchdog of its own,
@@ -197,29 +196,33 @@ its spread's previous definition fails the `syst_stale` proof in both
 builds, which now runs to depth 20 because depth 16 ended before such a job
 reached the tail in the ratio build.
 
-`.ci/run` was timed on a clean clone of commit dd9ca02 with an empty HOME
-and `JOBS=4` on this eight-core machine, while two layouts (about four cores
-and up to 15 GB) ran beside it. The earlier runs below were on older
-commits: one with `JOBS=8` beside three layouts and two synthesis runs, two
-on eight cores with nothing else running, and two pinned to two of the cores
-with `JOBS=2` (`taskset -c 0,1`) while other work ran on the other six. Wall
-times in seconds:
+`.ci/run` was timed on a clean clone of commit 2007a0d with an empty HOME
+and `JOBS=4` on this eight-core machine, while the synthesis of `rft_book`
+and of the whole-block netlist and some test runs shared it. The run on
+dd9ca02 had two layouts (about four cores and up to 15 GB) beside it. The
+earlier runs below were on older commits: one with `JOBS=8` beside three
+layouts and two synthesis runs, two on eight cores with nothing else
+running, and two pinned to two of the cores with `JOBS=2` (`taskset -c
+0,1`) while other work ran on the other six. Wall times in seconds:
 
-| target | 4 jobs shared, dd9ca02 | 8 cores shared, 5d9169a | 8 cores, 678f3fc | 2 cores, 65ae905 | 2 cores, 72d0c88 |
-| --- | --- | --- | --- | --- | --- |
-| `make lint` | 9 | 15 | 12 | 10 | 16 |
-| `make test` | 886 | 1,323 | 447 | 1,443 | 1,309 |
-| `make elab` | 22 | 34 | 43 | 53 | 33 |
-| `make coverage` (reads the counters of `make test`) | 8 | 13 | 15 | 16 | 542 |
-| `make formal` | 339 | 772 | 508 | 1,843 | 1,383 |
-| `make mutants` | 628 | 940 | 804 | 1,599 | 1,281 |
-| whole run, with the installs | 1,895 (31.6 minutes) | 3,106 (51.8 minutes) | 1,836 (30.6 minutes) | 4,967 (82.8 minutes) | 4,570 (76.2 minutes) |
+| target | 4 jobs shared, 2007a0d | 4 jobs shared, dd9ca02 | 8 cores shared, 5d9169a | 8 cores, 678f3fc | 2 cores, 65ae905 | 2 cores, 72d0c88 |
+| --- | --- | --- | --- | --- | --- | --- |
+| `make lint` | 9 | 9 | 15 | 12 | 10 | 16 |
+| `make test` | 1,192 | 886 | 1,323 | 447 | 1,443 | 1,309 |
+| `make elab` | 32 | 22 | 34 | 43 | 53 | 33 |
+| `make coverage` (reads the counters of `make test`) | 17 | 8 | 13 | 15 | 16 | 542 |
+| `make formal` | 521 | 339 | 772 | 508 | 1,843 | 1,383 |
+| `make mutants` | 957 | 628 | 940 | 804 | 1,599 | 1,281 |
+| whole run, with the installs | 2,734 (45.6 minutes) | 1,895 (31.6 minutes) | 3,106 (51.8 minutes) | 1,836 (30.6 minutes) | 4,967 (82.8 minutes) | 4,570 (76.2 minutes) |
 
 The targets are 30 minutes on eight cores and 100 minutes on two. Every run
-passed every target. The run on dd9ca02 took 6,849 s of CPU, so a two-core
-run needs at least 57 minutes, and it has not been measured on the current
-RTL, whose `staged_redo` and `bad_both_long` take about 300 s each per build
-with the model's timed window entries. The one on 72d0c88 failed `make test`
+passed every target. The run on 2007a0d took 9,979 s of CPU (6,849 s on
+dd9ca02), so a two-core run needs at least 83 minutes, and it has not been
+measured on the current RTL. Part of the rise is the load beside it. Run
+alone and side by side on an idle machine, `random_long 11` took 77.5 s of
+CPU against 76.1 s on 5215940, and `bad_both_long 1` 366 s against 323 s,
+where the model now keeps the sources of every job that a rollback holds
+back. The one on 72d0c88 failed `make test`
 on `table_order` and `inst_disable` in both builds, because the reference
 model did not yet raise F when an instrument was enabled again, so `make
 coverage` ran every suite a second time.
@@ -284,8 +287,8 @@ on the path.
 | rft_rx (lines A and B) | both | ab5de81 | 8,542 | -1,055.9 | `table_req[40]` to a flop | -885.6 | 233 | 25 |
 | rft_rx (snapshot line) | both | ab5de81 | 8,314 | -1,098.9 | `table_req[40]` to a flop | -950.3 | 232 | 24 |
 | rft_arb | both | 688f990 | 30,320 | -1,090.9 | `b_end[10]` to a flop | -1,090.9 | 350 | 47 |
-| rft_book | calendar | 688f990 | 211,612 | -72,986.9 | a flop to `replay_ready` | -8,383.9 | 1,543 | 732 |
-| rft_book | ratio | 688f990 | 222,346 | -91,302.9 | `cls_valid` to a flop | -8,484.9 | 1,648 | 747 |
+| rft_book | calendar | aca9e20 | 211,837 | -72,961.6 | a flop to `replay_ready` | -8,380.0 | 1,549 | 987 |
+| rft_book | ratio | aca9e20 | 222,641 | -91,319.2 | `cls_valid` to a flop | -8,931.3 | 1,622 | 759 |
 | rft_recov | both | 688f990 | 90,963 | -7,019.2 | `channel_state[131]` to a window RAM macro | -7,019.2 | 694 | 409 |
 | rft_syst | calendar | 688f990 | 353,783 | -1,761.1 | `table_req[40]` to a flop | -1,761.1 | 1,799 | 370 |
 | rft_syst | ratio | 688f990 | 332,657 | -1,867.5 | `cls_valid` to a flop | -1,867.5 | 1,803 | 655 |
@@ -296,11 +299,17 @@ on the path.
 | rft_top, whole block | calendar | ab5de81 | 797,590 | -57,618.4 | `ladder_rsp_ready` to a flop of `rft_dec` | -286.1 | 5,038 | 1,289 |
 | rft_top, whole block | ratio | 4be8f3e | 784,039 | -61,667.4 | `ladder_rsp_ready` to a flop of `rft_dec` | -286.2 | 5,045 | 1,210 |
 
-The rows of 688f990 have the current RTL of their units. The rows of older
-commits are units whose RTL has not changed since, except `rft_rx`, whose
-rows predate the reset of the IPv4 header sum (commit edb8308). The rows of
-688f990 ran two at a time beside layouts and tests. Flop names do not
-survive synthesis, so a path that ends at a flop names only its start.
+The rows of aca9e20 and 688f990 have the current RTL of their units. The
+rows of older commits are units whose RTL has not changed since, except
+`rft_rx`, whose rows predate the reset of the IPv4 header sum (commit
+edb8308). The rows of 688f990 ran two at a time beside layouts and tests,
+and the two `rft_book` rows of aca9e20 side by side beside tests. In the
+ratio build the worst path from `cls_valid` is 446.4 ps worse than on
+688f990, and the calendar build's worst paths moved by less than 30 ps. That path
+ends at a flop of the kept-entry stage of `rft_book_update`, and as far as
+the net names show it does not pass through the speculative tag logic that
+aca9e20 changed. Why it moved has not been traced. Flop names do not survive synthesis, so a path that ends at a flop
+names only its start.
 
 The worst `rft_book` path is the write enable of the top-of-book RAM, where
 a NOR2 on an unbuffered net takes 50.0 ns. The worst `rft_recov` path runs
@@ -394,13 +403,15 @@ largest resident set of one flow step (`/usr/bin/time -v`).
 | rft_recov | both | reduced build | b223e19 | 50,551 | 19 | routed, fails timing | -751.9 / -483.7 | -145.3 / -134.2 | 0 | 0 | 156 | 15.0 |
 | rft_arb | both | two channels | b223e19 | 32,869 after synthesis | 12 | stopped in detailed routing, killed for lack of memory while `rft_recov` routed beside it | -33.1 after the repair of global routing | -313.6 after the repair of global routing | | 17,603 after the first iteration | 96 | 13.8 |
 | rft_syst | calendar | reduced build, 2 levels | 688f990 | 30,449 after synthesis | 0 | stopped by hand in detailed routing, to leave memory for `rft_recov` | +0.1 after the repair of global routing | -124.0 after the repair of global routing | | 4,564 at 60 % of the first iteration | 74 | 11.2 at the stop |
-| rft_book | calendar | reduced build | b223e19 | 93,505 after synthesis | 65 | stopped after synthesis, over 40,000 cells | | | | | 10 | 0.7 |
-| rft_book | ratio | reduced build | b223e19 | 96,101 after synthesis | 79 | stopped after synthesis, over 40,000 cells | | | | | 9 | 0.7 |
+| rft_book | calendar | reduced build | aca9e20 | 93,399 after synthesis | 65 | stopped after synthesis, over 40,000 cells | | | | | 9 | 0.7 |
+| rft_book | ratio | reduced build | aca9e20 | 97,062 after synthesis | 79 | stopped after synthesis, over 40,000 cells | | | | | 9 | 0.8 |
 | rft_dec | ratio | reduced build, 4 spreads, 8-entry decision queue | 5d9169a | 22,229 after synthesis | 29 | stopped by hand in global routing | -3.7 WC after clock tree synthesis | -161.8 at the stop | | | 77 | not read |
 
 Commits 688f990 and b223e19 have the same RTL, and b223e19 adds the flow
-changes that `rft_recov` and `rft_arb` need (below). `rft_rx` and `rft_dec`
-have not changed since the commits of their rows. The calendar `rft_dec`
+changes that `rft_recov` and `rft_arb` need (below). The `rft_book` rows
+are of aca9e20, whose RTL differs from that of b223e19 in `rft_book` only,
+and ran one after the other beside tests. `rft_rx` and `rft_dec` have not changed since
+the commits of their rows. The calendar `rft_dec`
 and the ratio `rft_syst` and `rft_csr` have not been laid out on their
 current RTL, and the ratio `rft_syst` has not been laid out since the
 classifier hold changed it.
@@ -454,8 +465,8 @@ the shipped build. The cell counts below come from the flow's synthesis step
 | unit | build | configuration | flop limit (bits) | commit | cells | macros |
 | --- | --- | --- | --- | --- | --- | --- |
 | rft_recov | both | reduced build | 512 | b223e19 | 29,907 | 19 |
-| rft_book | calendar | reduced build | 512 | b223e19 | 93,505 | 65 |
-| rft_book | ratio | reduced build | 512 | b223e19 | 96,101 | 79 |
+| rft_book | calendar | reduced build | 512 | aca9e20 | 93,399 | 65 |
+| rft_book | ratio | reduced build | 512 | aca9e20 | 97,062 | 79 |
 | rft_dec | calendar | reduced build, 4 spreads, 8-entry decision queue | 512 | b44ab18 (older RTL) | 24,106 | 53 |
 | rft_dec | ratio | reduced build, 4 spreads, 8-entry decision queue | 512 | 5d9169a | 22,229 | 29 |
 | rft_syst | calendar | reduced build, 2 levels | 4,096 | 688f990 | 30,449 | 0 |
@@ -493,12 +504,12 @@ The whole-block netlist, `make netlist`, is synthesized by the flow's own
 synthesis step at 16 instruments, 4 levels, 8 spreads, a 64-entry journal, a
 128-entry pool, a 32-entry window, 16 staging entries and 64-entry line
 queues (channels, legs, book copies, the decision queue and every width at
-full size). On commit 3bd5a79 it gives 445,391 cells with 76 register-file
-macros in 36 minutes, with a peak of 1.8 GB (`dv/netlist/synth_top.sh`, on
+full size). On commit aca9e20 it gives 455,015 cells with 76 register-file
+macros in 24 minutes, with a peak of 1.9 GB (`dv/netlist/synth_top.sh`, on
 a loaded machine). In Icarus, started from unknown values, 8 of its 12
 control outputs are unknown before reset, and all 12 are known in each of
-400 idle cycles after reset (`dv/netlist/run_top_x.sh`, 120 s and 4.9 GB to
-compile, 194 s and 1.8 GB to run).
+400 idle cycles after reset (`dv/netlist/run_top_x.sh`, 102 s and 4.8 GB to
+compile, 168 s and 1.7 GB to run).
 
 For the `startup` test (`dv/netlist/run_top.sh`) Verilator does not take the
 netlist with its cells as module instances. Its module inlining grows faster
@@ -560,7 +571,7 @@ specification's bounds, and none hangs the block.
   was stopped by hand in global routing (setup -3.7 ps, hold -161.8 ps),
   and the ratio `rft_syst` and `rft_csr` and the calendar `rft_dec` have not
   been laid out on their current RTL. `rft_book` has no configuration under
-  40,000 cells (93,505 in the calendar build and 96,101 in the ratio build
+  40,000 cells (93,399 in the calendar build and 97,062 in the ratio build
   at the reduced build's counts), so `scripts/pnr.sh` stops it after
   synthesis. Under the port budget of `syn/rft.sdc` a combinational path
   from an input port to an output port cannot be met. `rft_arb`, `rft_syst`,
@@ -576,10 +587,10 @@ specification's bounds, and none hangs the block.
   4be8f3e), so nothing is optimized across a unit boundary. Its worst
   unit-crossing path, from `rft_syst` into `rft_dec`, misses by 57.6 ns
   (29.0 ns in the ratio build) on the unbuffered `tail_valid` net. Before
-  placement (`make synth`) every unit misses. On 688f990 `rft_book` misses
+  placement (`make synth`) every unit misses. On aca9e20 `rft_book` misses
   by 73.0 ns (91.3 ns ratio) on the unbuffered write enable of the
-  top-of-book RAM, `rft_recov` by 7.0 ns from `channel_state` through the
-  window insert, `rft_syst` by 1.8 ns (1.9 ns ratio), `rft_arb` by 1.1 ns
+  top-of-book RAM. On 688f990 `rft_recov` misses by 7.0 ns from
+  `channel_state` through the window insert, `rft_syst` by 1.8 ns (1.9 ns ratio), `rft_arb` by 1.1 ns
   from a bad frame end to a flop and `rft_csr` by 1.0 ns, and `rft_dec`
   misses by 56.8 ns (30.4 ns ratio) on the bank write enable of the ladder
   RAM.
@@ -687,8 +698,9 @@ specification's bounds, and none hangs the block.
   test sends these cases.
 - The `startup` test has not run against the whole-block netlist, so `make
   netlist` fails. Its synthesis and its reset check from unknown values pass.
-  Verilator does not finish the flat 445,391-cell netlist with its cells as
-  module instances (stopped in module inlining), and with the cells expanded
+  Verilator did not finish the flat netlist of 3bd5a79 (445,391 cells)
+  with its cells as module instances (stopped in module inlining), and with
+  the cells expanded
   into their functions it was stopped after 31 minutes (7.0 GB) in the
   ordering of its NBA region. Icarus 13 cannot compile the testbench, which
   uses unpacked structures and classes of the reference model besides the
@@ -701,13 +713,13 @@ specification's bounds, and none hangs the block.
   synthesis could let their unknown values through in the same way.
 - `.ci/run` misses the half-hour aim on eight cores. It took 30 minutes 36 s
   on commit 678f3fc, and 35 minutes 18 s on commit 23f1115. The miss was
-  listed after the second attempt. The runs on 5d9169a (51 minutes 46 s)
-  and dd9ca02 (31 minutes 35 s with four jobs) shared the machine with
-  layouts, so they do not measure the aim. On two cores it took 82.8
-  minutes on 65ae905, within its 100, and has not been measured on the
-  current RTL, which needs 6,849 s of CPU (at least 57 minutes on two
-  cores) and whose `staged_redo` and `bad_both_long` now take about 300 s
-  each per build. The
+  listed after the second attempt. The runs on 5d9169a (51 minutes 46 s),
+  dd9ca02 (31 minutes 35 s with four jobs) and 2007a0d (45 minutes 34 s
+  with four jobs) shared the machine with layouts or synthesis, so they do
+  not measure the aim. On two cores it took 82.8 minutes on 65ae905, within
+  its 100, and has not been measured on the current RTL, which needs 9,979
+  s of CPU in a shared run (at least 83 minutes on two cores) and whose
+  `staged_redo` and `bad_both_long` take 290 s to 450 s each per build. The
   longest steps are `make mutants` (804 s) and `make formal` (508 s), which
   the single-threaded journal order proof sets while most cores are idle.
   Running the mutant copies beside the formal runs instead of after them,
