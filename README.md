@@ -220,9 +220,9 @@ passed every target. The run on 2007a0d took 9,979 s of CPU (6,849 s on
 dd9ca02), so a two-core run needs at least 83 minutes, and it has not been
 measured on the current RTL. Part of the rise is the load beside it. Run
 alone and side by side on an idle machine, `random_long 11` took 77.5 s of
-CPU against 76.1 s on 5215940, and `bad_both_long 1` 366 s against 323 s,
-where the model now keeps the sources of every job that a rollback holds
-back. The one on 72d0c88 failed `make test`
+CPU against 76.1 s on 5215940, and `bad_both_long 1` 366 s against 323 s. The newer build adds the
+model's sources of the jobs that a rollback holds back and the assertion
+`open_frame_tag`, and which of them costs the time was not measured. The one on 72d0c88 failed `make test`
 on `table_order` and `inst_disable` in both builds, because the reference
 model did not yet raise F when an instrument was enabled again, so `make
 coverage` ran every suite a second time.
