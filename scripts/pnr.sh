@@ -27,6 +27,8 @@ flow_make() {
     RFT_BUILD="$rft_build" WORK_HOME="$work" NUM_CORES="${NUM_CORES:-4}" "$@" >> "$work/flow.log" 2>&1
 }
 
+# Every run starts from an empty work folder, so that no report of an earlier run is read
+rm -rf "$work"
 mkdir -p "$work"
 : > "$work/flow.log"
 start=$(date +%s)
@@ -38,7 +40,7 @@ fi
 # A unit past this size does not fit the machine's memory in detailed routing, so it must have a
 # reduced configuration in syn/config.mk before its layout runs
 cells=$(awk '/ cells$/ {print $1; exit}' "$work/reports/asap7/$unit/base/synth_stat.txt")
-if [ -z "$cells" ] || [ "$cells" -gt 40000 ]; then
+if ! [[ $cells =~ ^[0-9]+$ ]] || [ "$cells" -gt 40000 ]; then
   echo "$unit has ${cells:-an unknown number of} cells after synthesis, limit 40000; see syn/config.mk" >&2
   exit 1
 fi
@@ -87,26 +89,32 @@ cat "$report/summary.txt"
 
 # Pass or fail
 # Placement is judged on setup at WC only, because hold is repaired after clock tree synthesis.
+# A value that is missing or not a number fails, as does any failing endpoint at either corner.
+number='^-?[0-9]+(\.[0-9]+)?$'
+count='^[0-9]+$'
+value_of() {
+  awk -v key="$1" '$1 == key {print $2}' "$report/summary.txt"
+}
 if [ "$stage" = place ]; then
   checks="setup_WC_slack"
+  counts=""
 else
   checks="setup_WC_slack setup_BC_slack hold_WC_slack hold_BC_slack"
+  counts="setup_failing_endpoints hold_failing_endpoints unrouted_nets route_drc"
 fi
 status=0
 for key in $checks; do
-  value=$(awk -v key="$key" '$1 == key {print $2}' "$report/summary.txt")
-  if [ -z "$value" ] || awk -v v="$value" 'BEGIN {exit !(v < 0)}'; then
+  value=$(value_of "$key")
+  if ! [[ $value =~ $number ]] || awk -v v="$value" 'BEGIN {exit !(v < 0)}'; then
     echo "$unit after $stage: $key ${value:-missing}" >&2
     status=1
   fi
 done
-if [ "$stage" = finish ]; then
-  for key in unrouted_nets route_drc; do
-    value=$(awk -v key="$key" '$1 == key {print $2}' "$report/summary.txt")
-    if [ "$value" != 0 ]; then
-      echo "$unit after $stage: $key ${value:-missing}" >&2
-      status=1
-    fi
-  done
-fi
+for key in $counts; do
+  value=$(value_of "$key")
+  if ! [[ $value =~ $count ]] || [ "$value" -ne 0 ]; then
+    echo "$unit after $stage: $key ${value:-missing}" >&2
+    status=1
+  fi
+done
 exit $status

@@ -72,7 +72,7 @@ foreach {corner check} {WC max BC max WC min BC min} {
   set path_end [lindex $ends 0]
   set kind [expr {$check eq "max" ? "setup" : "hold"}]
   lassign [path_depth $path_end] stages logic
-  puts $summary "${kind}_${corner}_slack [sta::format_time [$path_end slack] 1]"
+  puts $summary "${kind}_${corner}_slack [sta::format_time [$path_end slack] 3]"
   puts $summary "${kind}_${corner}_start [get_full_name [[[$path_end path] start_path] pin]]"
   puts $summary "${kind}_${corner}_end [get_full_name [$path_end pin]]"
   puts $summary "${kind}_${corner}_stages $stages"
