@@ -63,8 +63,12 @@ PY
 )
 # rft_recov's input buffers did not fit beside its 2,082 pins at a 4 um margin (DPL-0036 on eight
 # of them), so it gets a wider ring
+# The macro placer of rft_dec works inside the 12 um macro ring of syn/config.mk, and with its 29
+# ladder RAM macros (ratio build) its instances filled 70 % of that area against the placer's
+# 60 % target (MPL-0065), so its die gets the ring back on each side.
 margin=4
 [ "$unit" = rft_recov ] && margin=12
+[ "$unit" = rft_dec ] && margin=28
 side=$(python3 -c "import math; print(math.ceil(max($pins / 100, math.sqrt($area / 0.4)) + $margin))")
 echo "$unit: $pins pins, $area um2 after synthesis, die $side um square" | tee "$work/die.txt"
 
