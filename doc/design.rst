@@ -134,10 +134,11 @@ goes straight to the head, reaches only the pointer flops.
 
 A window entry reaches the drain buffer four cycles after the apply that
 made its channel's window hold E, and line heads must not be classified in
-between. ``rft_recov`` therefore shows per channel whether the window holds
-E + 1 (``drain_next``, a flag select by E + 1 in the slot flags, never a RAM
-read), and an apply of E on such a channel sets a flop that holds both lines
-in the next cycle. From the cycle after that, ``drain_pending`` holds them. It
+between. ``rft_recov`` therefore registers per channel whether the window
+holds E + 1 (``drain_next``, a flag select by E + 1 in the slot flags, never
+a RAM read), and ``rft_arb`` registers the channel of every apply that it
+takes. In the cycle after an apply of E on such a channel the two flops meet
+and hold both lines. From the cycle after that, ``drain_pending`` holds them. It
 is the OR of flops in ``rft_recov_window``: a channel's window held its E in
 the cycle before, the drain engine is active, a read is in flight, or the
 drain FIFO or the reclassify register below holds an entry that must go
@@ -194,6 +195,18 @@ written to the line queue, but the write pointer stays where it is, so the
 compare reaches the pointer's next value and never the RAM write enable. The
 duplicate count of that cycle is summed a cycle later with the classifier's
 drop.
+
+No output of ``rft_recov`` depends on one of its inputs in the same cycle
+either, and every input passes through little logic before its first flop.
+``rft_book`` sends a stale request straight from its pending bits, and
+``rft_recov`` registers it as it arrives. The registered request marks
+``stale`` at once, a cycle ahead of the stale map, so that the book, the jobs
+and the register file all see it in the same cycle. A floor raise takes C - 1
+from the cycle of its cause. ``rft_recov`` registers C - 1 of every channel
+together with the causes (a stale request, a move or a pool discard) and
+merges them in the next cycle straight into the ``floor_raise`` register, so
+the raise leaves two cycles after its cause and the merge compares see only
+flops.
 
 No output of ``rft_syst`` depends on one of its inputs in the same cycle,
 because the port budget of ``syn/rft.sdc`` leaves no time for a path that
@@ -523,8 +536,8 @@ both are high.
      - a message from a reorder window, in order, or a staged message that E
        had reached when it came to the window insert
    * - ``drain_next``
-     - from ``rft_recov``, one bit per channel: the channel's window holds
-       E + 1, so an apply of E closes a gap
+     - from ``rft_recov``, one bit per channel: the channel's window held
+       E + 1 in the cycle before, so an apply of E in that cycle closed a gap
    * - ``drain_pending``
      - from ``rft_recov``: a window drain is due, running, or has entries on
        their way to ``rft_arb``. Both line heads wait while it is high
@@ -586,7 +599,8 @@ both are high.
        instrument is buffered
    * - ``stale_req_valid``, ``stale_req``
      - an uncorrectable error or an integrity failure made the instrument
-       stale
+       stale. ``rft_recov`` registers the request and marks ``stale`` in the
+       next cycle
    * - ``journal_applied``
      - bit i is set while the journal holds an applied entry of instrument i
    * - ``snap_write_valid``, ``snap_write_ready``, ``snap_write``

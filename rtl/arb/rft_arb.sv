@@ -470,20 +470,13 @@ module rft_arb
   // An apply of E on a channel whose window holds E + 1 holds both lines in the
   // next cycle, and drain_pending holds them from then until the drain has
   // passed every consecutive entry, so the window drains before any line head.
-  logic [SOURCES-1:0] source_next;
-  logic               apply_closes;
-  logic               gap_closed;
-  logic               drain_wait;
+  // drain_next comes from a flop in rft_recov and tells whether the window held
+  // E + 1 in the cycle before, so it meets the channel of that cycle's apply here.
+  logic [CHANNELS-1:0] applied_channel;
+  logic                gap_closed;
+  logic                drain_wait;
 
-  always_comb begin
-    source_next = '0;
-    for (int unsigned k = 0; k < SOURCES; k++) begin
-      for (int unsigned ch = 0; ch < CHANNELS; ch++) begin
-        if (source[k].channel == RFT_CHANNEL_W'(ch)) source_next[k] = drain_next[ch];
-      end
-    end
-  end
-
+  assign gap_closed = (applied_channel & drain_next[CHANNELS-1:0]) != '0;
   assign drain_wait = gap_closed || drain_pending;
 
   // Spread hold
@@ -636,11 +629,14 @@ module rft_arb
   assign is_shadow = (pick & source_shadow) != '0;
   assign is_drop = (pick & source_drop) != '0;
   assign is_ahead = (pick & source_ahead) != '0;
-  assign apply_closes = (pick & source_apply & source_next) != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) gap_closed <= 1'b0;
-    else gap_closed <= take && apply_closes;
+    if (!rst_n) applied_channel <= '0;
+    else begin
+      for (int unsigned ch = 0; ch < CHANNELS; ch++) begin
+        applied_channel[ch] <= take && is_apply && pick_channel == RFT_CHANNEL_W'(ch);
+      end
+    end
   end
 
   // Classified outputs
@@ -794,7 +790,7 @@ module rft_arb
   assign line_take = take && (pick[SOURCE_A] || pick[SOURCE_B]);
 
   property drain_after_close;
-    @(posedge clk) disable iff (!rst_n) take && apply_closes |=> !line_take;
+    @(posedge clk) disable iff (!rst_n) gap_closed |-> !line_take;
   endproperty
   property drain_before_lines;
     @(posedge clk) disable iff (!rst_n) drain_pending || !drain_empty |-> !line_take;

@@ -126,8 +126,6 @@ module rft_book_errors
       pending_ecc       <= '0;
       pending_integrity <= '0;
       pending_scrub     <= '0;
-      stale_req_valid   <= 1'b0;
-      stale_req         <= '0;
       scrub_found       <= 1'b0;
       scrub_pick        <= '0;
     end else begin
@@ -136,12 +134,18 @@ module rft_book_errors
       pending_ecc       <= next_ecc;
       pending_integrity <= next_integrity;
       pending_scrub     <= next_scrub;
-      stale_req_valid   <= (pending_ecc != '0) || (pending_integrity != '0);
-      if (pending_ecc != '0) begin
-        stale_req <= '{instrument: RFT_INST_W'(ecc_pick), cause: RFT_STALE_ECC};
-      end else begin
-        stale_req <= '{instrument: RFT_INST_W'(integrity_pick), cause: RFT_STALE_INTEGRITY};
-      end
+    end
+  end
+
+  // The request goes out straight from the pending bits, and rft_recov
+  // registers it. rft_recov shows it on the stale map in the cycle after,
+  // which leaves no path from this port to the map there.
+  always_comb begin
+    stale_req_valid = (pending_ecc != '0) || (pending_integrity != '0);
+    if (pending_ecc != '0) begin
+      stale_req = '{instrument: RFT_INST_W'(ecc_pick), cause: RFT_STALE_ECC};
+    end else begin
+      stale_req = '{instrument: RFT_INST_W'(integrity_pick), cause: RFT_STALE_INTEGRITY};
     end
   end
 

@@ -195,6 +195,22 @@ module rft_recov
     end
   end
 
+  // Stale requests
+  // rft_book sends each request a cycle ahead, straight from its pending
+  // bits, and every use here reads this register.
+  logic           stale_request_valid;
+  rft_stale_req_t stale_request;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_request_valid <= 1'b0;
+      stale_request <= '0;
+    end else begin
+      stale_request_valid <= stale_req_valid;
+      stale_request <= stale_req;
+    end
+  end
+
   // Channel of an instrument, and its enable, from the table
   function automatic logic [RFT_CHANNEL_W-1:0] channel_of(input logic [RFT_INST_W-1:0] instrument);
     return inst_table[instrument[INST_INDEX_W-1:0]].channel;
@@ -309,7 +325,7 @@ module rft_recov
   // has to finish first, so the loss is remembered and no replay is queued.
   function automatic logic lost_for(input logic [RFT_INST_W-1:0] instrument);
     return expires(int'(instrument[INST_INDEX_W-1:0])) ||
-        (stale_req_valid && stale_req.instrument == instrument) ||
+        (stale_request_valid && stale_request.instrument == instrument) ||
         (move_valid && move_instrument == instrument);
   endfunction
 
@@ -429,7 +445,7 @@ module rft_recov
     for (int unsigned i = 0; i < INSTRUMENTS; i++) begin
       if (expires(i)) cancel_set[i] = 1'b1;
     end
-    if (stale_req_valid) cancel_set[stale_req.instrument[INST_INDEX_W-1:0]] = 1'b1;
+    if (stale_request_valid) cancel_set[stale_request.instrument[INST_INDEX_W-1:0]] = 1'b1;
     if (move_valid) cancel_set[move_instrument[INST_INDEX_W-1:0]] = 1'b1;
     cancel_set = cancel_set & replaying;
     if (replay_state != REPLAY_IDLE) cancel_set[replay_instrument[INST_INDEX_W-1:0]] = 1'b0;
@@ -524,7 +540,7 @@ module rft_recov
     for (int unsigned i = 0; i < INSTRUMENTS; i++) begin
       if (expires(i)) set_mask[i] = 1'b1;
     end
-    if (stale_req_valid) set_mask[stale_req.instrument[INST_INDEX_W-1:0]] = 1'b1;
+    if (stale_request_valid) set_mask[stale_request.instrument[INST_INDEX_W-1:0]] = 1'b1;
     if (move_valid) set_mask[move_instrument[INST_INDEX_W-1:0]] = 1'b1;
     if (scan_finished) clear_mask[replay_instrument[INST_INDEX_W-1:0]] = 1'b1;
     if (unfail_valid && !sticky[unfail_instrument[INST_INDEX_W-1:0]]) begin
@@ -543,8 +559,8 @@ module rft_recov
         if (expires(i)) sticky[i] <= 1'b1;
         else if (move_valid && move_instrument[INST_INDEX_W-1:0] == INST_INDEX_W'(i))
           sticky[i] <= 1'b1;
-        else if (stale_req_valid && stale_req.cause == RFT_STALE_ECC &&
-                 stale_req.instrument[INST_INDEX_W-1:0] == INST_INDEX_W'(i))
+        else if (stale_request_valid && stale_request.cause == RFT_STALE_ECC &&
+                 stale_request.instrument[INST_INDEX_W-1:0] == INST_INDEX_W'(i))
           sticky[i] <= 1'b1;
         else if (clear_mask[i]) sticky[i] <= 1'b0;
       end
@@ -583,7 +599,7 @@ module rft_recov
   // ahead of the register, so that jobs issued meanwhile already see it.
   always_comb begin
     stale = stale_map;
-    if (stale_req_valid) stale[stale_req.instrument[INST_INDEX_W-1:0]] = 1'b1;
+    if (stale_request_valid) stale[stale_request.instrument[INST_INDEX_W-1:0]] = 1'b1;
     if (move_valid) stale[move_instrument[INST_INDEX_W-1:0]] = 1'b1;
   end
 
@@ -592,19 +608,49 @@ module rft_recov
   // that entry's sequence. Raises that wait for their turn merge into the
   // highest one of their channel. An abandoned replay needs no raise of its
   // own, because its cause raises F already.
+  // The causes and C - 1 of every channel are registered first, and the merge
+  // of the next cycle feeds the output register directly, so floor_raise leaves
+  // in the same cycle as when the merge took channel_state itself. The
+  // pending raises therefore lag the merge by a cycle.
+  logic [     CHANNELS-1:0]                raise_cause;
+  logic [     CHANNELS-1:0][RFT_SEQ_W-1:0] raise_limit;
+  logic                                    raise_discard_valid;
+  logic [RFT_CHANNEL_W-1:0]                raise_discard_channel;
+  logic [    RFT_SEQ_W-1:0]                raise_discard_seq;
   logic [     CHANNELS-1:0]                raise_pending;
   logic [     CHANNELS-1:0][RFT_SEQ_W-1:0] raise_seq;
   logic [     CHANNELS-1:0]                raise_set;
+  logic [     CHANNELS-1:0]                raise_pending_next;
   logic [     CHANNELS-1:0][RFT_SEQ_W-1:0] raise_seq_next;
   logic [     CHANNELS-1:0]                raise_mask;
-  logic [RFT_CHANNEL_W-1:0]                raise_index;
+  logic [     CHANNELS-1:0]                issue_mask;
+  logic [RFT_CHANNEL_W-1:0]                issue_index;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      raise_cause <= '0;
+      raise_limit <= '0;
+      raise_discard_valid <= 1'b0;
+      raise_discard_channel <= '0;
+      raise_discard_seq <= '0;
+    end else begin
+      for (int unsigned c = 0; c < CHANNELS; c++) begin
+        raise_cause[c] <= (stale_request_valid && channel_of(
+            stale_request.instrument
+        ) == RFT_CHANNEL_W'(c)) || (move_valid && move_channel == RFT_CHANNEL_W'(c));
+        raise_limit[c] <= channel_state[c].commit - 1'b1;
+      end
+      raise_discard_valid <= discard_valid;
+      raise_discard_channel <= discard_channel;
+      raise_discard_seq <= discard_seq;
+    end
+  end
+
+  // Lowest pending channel, before and after the merge
   always_comb begin
-    raise_index = '0;
-    raise_mask  = '0;
+    raise_mask = '0;
     for (int c = CHANNELS - 1; c >= 0; c--) begin
       if (raise_pending[c]) begin
-        raise_index = RFT_CHANNEL_W'(c);
         raise_mask = '0;
         raise_mask[c] = 1'b1;
       end
@@ -612,26 +658,42 @@ module rft_recov
   end
 
   always_comb begin
-    raise_set = '0;
-    for (int unsigned c = 0; c < CHANNELS; c++) begin
-      raise_seq_next[c] = raise_seq[c];
-      if (raise_mask[c]) raise_seq_next[c] = '0;
-      if ((stale_req_valid && channel_of(
-              stale_req.instrument
-          ) == RFT_CHANNEL_W'(c)) || (move_valid && move_channel == RFT_CHANNEL_W'(c))) begin
-        raise_set[c] = 1'b1;
-        raise_seq_next[c] = channel_state[c].commit - 1'b1;
-      end
-      if (discard_valid && discard_channel == RFT_CHANNEL_W'(c) && (!raise_set[c] || seq_lt(
-              raise_seq_next[c], discard_seq
-          ))) begin
-        raise_set[c] = 1'b1;
-        raise_seq_next[c] = discard_seq;
-      end
-      if (raise_pending[c] && !raise_mask[c] && seq_lt(raise_seq_next[c], raise_seq[c])) begin
-        raise_seq_next[c] = raise_seq[c];
+    issue_index = '0;
+    issue_mask  = '0;
+    for (int c = CHANNELS - 1; c >= 0; c--) begin
+      if (raise_pending_next[c]) begin
+        issue_index = RFT_CHANNEL_W'(c);
+        issue_mask = '0;
+        issue_mask[c] = 1'b1;
       end
     end
+  end
+
+  // Merge
+  // The three compares run side by side. A new cause takes the place of a
+  // raise just issued, a dropped entry wins over a stale cause only when it
+  // is higher, and a raise still waiting stays when it is higher still.
+  always_comb begin
+    for (int unsigned c = 0; c < CHANNELS; c++) begin
+      logic discard_here;
+      logic take_discard;
+      logic below_waiting;
+      discard_here = raise_discard_valid && raise_discard_channel == RFT_CHANNEL_W'(c);
+      take_discard = discard_here && (!raise_cause[c] || seq_lt(raise_limit[c], raise_discard_seq));
+      raise_set[c] = raise_cause[c] || discard_here;
+      if (take_discard) begin
+        raise_seq_next[c] = raise_discard_seq;
+        below_waiting = seq_lt(raise_discard_seq, raise_seq[c]);
+      end else if (raise_cause[c]) begin
+        raise_seq_next[c] = raise_limit[c];
+        below_waiting = seq_lt(raise_limit[c], raise_seq[c]);
+      end else begin
+        raise_seq_next[c] = raise_mask[c] ? '0 : raise_seq[c];
+        below_waiting = 1'b0;
+      end
+      if (raise_pending[c] && !raise_mask[c] && below_waiting) raise_seq_next[c] = raise_seq[c];
+    end
+    raise_pending_next = (raise_pending & ~raise_mask) | raise_set;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -642,12 +704,12 @@ module rft_recov
       floor_raise_channel <= '0;
       floor_raise_seq <= '0;
     end else begin
-      raise_pending <= (raise_pending & ~raise_mask) | raise_set;
+      raise_pending <= raise_pending_next;
       raise_seq <= raise_seq_next;
-      floor_raise_valid <= raise_pending != '0;
-      floor_raise_channel <= raise_index;
+      floor_raise_valid <= raise_pending_next != '0;
+      floor_raise_channel <= issue_index;
       for (int unsigned c = 0; c < CHANNELS; c++) begin
-        if (raise_mask[c]) floor_raise_seq <= raise_seq[c];
+        if (issue_mask[c]) floor_raise_seq <= raise_seq_next[c];
       end
     end
   end
@@ -698,6 +760,14 @@ module rft_recov
   assert property (refused_unwritten);
   assert property (one_outcome);
   assert property (change_reported);
+
+  // A request on the port is on the stale map in the next cycle
+  property request_marked;
+    @(posedge clk) disable iff (!rst_n) stale_req_valid |=> stale[$past(
+        stale_req.instrument[INST_INDEX_W-1:0]
+    )];
+  endproperty
+  assert property (request_marked);
 `endif
 
 endmodule

@@ -284,19 +284,28 @@ module rft_recov_window
   // the window holds E + 1, so that an apply of E closes its gap. The next
   // flag leaves out the lap to keep its path from channel_state short. A slot
   // of an older lap costs the lines one cycle's hold at most.
+  // drain_next is registered, because the port budget leaves no time for a
+  // path from channel_state to an output. It tells rft_arb whether the window
+  // held E + 1 in the cycle before, and rft_arb pairs it with the channel of
+  // the apply that it took in that cycle.
   logic [CHANNELS-1:0] channel_ready;
+  logic [CHANNELS-1:0] channel_next;
   logic                drain_wanted;
 
   always_comb begin
-    drain_next = '0;
     for (int unsigned c = 0; c < CHANNELS; c++) begin
       logic [SLOT_W-1:0] after;
       after = channel_state[c].expected[SLOT_W-1:0] + 1'b1;
       channel_ready[c] = channel_state[c].started &&
           slot_holds(channel_index_t'(c), channel_state[c].expected[SLOT_W+LAP_W-1:0]);
-      drain_next[c] = channel_state[c].started && slot_full[c][after];
+      channel_next[c] = channel_state[c].started && slot_full[c][after];
     end
     drain_wanted = channel_ready != '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) drain_next <= '0;
+    else drain_next <= RFT_CHANNELS_MAX'(channel_next);
   end
 
   always_comb begin
@@ -544,6 +553,14 @@ module rft_recov_window
     );
   endproperty
   assert property (stale_read_final);
+
+  // drain_next reports the slot flags of E + 1 from the cycle before
+  property next_registered;
+    @(posedge clk) disable iff (!rst_n) drain_next == RFT_CHANNELS_MAX'($past(
+        channel_next
+    ));
+  endproperty
+  assert property (next_registered);
 `endif
 
 endmodule
