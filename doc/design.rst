@@ -202,7 +202,7 @@ either, and every input passes through little logic before its first flop.
 ``rft_recov`` registers it as it arrives. The registered request marks
 ``stale`` at once, a cycle ahead of the stale map, so that the book, the jobs
 and the register file all see it in the same cycle. A floor raise takes C - 1
-from the cycle of its cause. ``rft_recov`` registers C - 1 of every channel
+from the cycle of its cause. ``rft_recov`` registers C of every channel
 together with the causes (a stale request, a move or a pool discard) and
 merges them in the next cycle straight into the ``floor_raise`` register, so
 the raise leaves two cycles after its cause and the merge compares see only

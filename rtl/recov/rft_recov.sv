@@ -608,11 +608,12 @@ module rft_recov
   // that entry's sequence. Raises that wait for their turn merge into the
   // highest one of their channel. An abandoned replay needs no raise of its
   // own, because its cause raises F already.
-  // The causes and C - 1 of every channel are registered first, and the merge
-  // of the next cycle feeds the output register directly, so floor_raise leaves
-  // in the same cycle as when the merge took channel_state itself. The
-  // pending raises therefore lag the merge by a cycle.
+  // The causes and C of every channel are registered first, so that no input
+  // reaches the merge compares. The merge of the next cycle then feeds the
+  // output register directly, which keeps floor_raise two cycles after its
+  // cause, and the pending raises hold the merge of the cycle before.
   logic [     CHANNELS-1:0]                raise_cause;
+  logic [     CHANNELS-1:0][RFT_SEQ_W-1:0] raise_commit;
   logic [     CHANNELS-1:0][RFT_SEQ_W-1:0] raise_limit;
   logic                                    raise_discard_valid;
   logic [RFT_CHANNEL_W-1:0]                raise_discard_channel;
@@ -629,7 +630,7 @@ module rft_recov
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       raise_cause <= '0;
-      raise_limit <= '0;
+      raise_commit <= '0;
       raise_discard_valid <= 1'b0;
       raise_discard_channel <= '0;
       raise_discard_seq <= '0;
@@ -638,7 +639,7 @@ module rft_recov
         raise_cause[c] <= (stale_request_valid && channel_of(
             stale_request.instrument
         ) == RFT_CHANNEL_W'(c)) || (move_valid && move_channel == RFT_CHANNEL_W'(c));
-        raise_limit[c] <= channel_state[c].commit - 1'b1;
+        raise_commit[c] <= channel_state[c].commit;
       end
       raise_discard_valid <= discard_valid;
       raise_discard_channel <= discard_channel;
@@ -678,6 +679,7 @@ module rft_recov
       logic discard_here;
       logic take_discard;
       logic below_waiting;
+      raise_limit[c] = raise_commit[c] - 1'b1;
       discard_here = raise_discard_valid && raise_discard_channel == RFT_CHANNEL_W'(c);
       take_discard = discard_here && (!raise_cause[c] || seq_lt(raise_limit[c], raise_discard_seq));
       raise_set[c] = raise_cause[c] || discard_here;
