@@ -194,17 +194,12 @@ module rft_recov_window
   rft_cls_t       insert_entry;
   channel_index_t insert_channel;
   seq_t           insert_seq;
-  seq_t           insert_expected;
-  seq_t           insert_commit;
-  seq_t           insert_distance;
   logic           insert_write;
   logic           insert_far;
   logic           insert_passed;
-  logic           insert_reached;
   logic           insert_direct;
   logic           insert_final;
   logic           insert_duplicate;
-  logic           insert_expiring;
 
   always_comb begin
     stage_ready = '0;
@@ -218,22 +213,70 @@ module rft_recov_window
       (stage_ready[1] ? stage_out[1] : stage_out[0]);
   assign insert_channel = channel_index_t'(insert_entry.channel);
   assign insert_seq = insert_entry.msg.seq[SEQ_W-1:0];
-  assign insert_expected = channel_state[insert_entry.channel].expected[SEQ_W-1:0];
-  assign insert_commit = channel_state[insert_entry.channel].commit[SEQ_W-1:0];
-  assign insert_distance = insert_seq - insert_expected;
-  assign insert_passed = seq_lt(insert_seq, insert_expected);
-  assign insert_reached = insert_passed || insert_distance == '0;
-  assign insert_far = !insert_passed && insert_distance >= seq_t'(DEPTH);
-  assign insert_expiring = expiry_valid && expiry_channel == insert_entry.channel;
-  assign insert_final = seq_lt(insert_seq, insert_commit);
 
-  // A staged entry that E has reached goes back to the classifier, because
-  // the copy that moved E can still be rolled back. A redone or drained
-  // entry of a frame that had ended good was ahead of E when it was
-  // classified, so it is written to its slot even when E has passed it since.
-  // A rollback that rewinds E to it then drains it.
-  assign insert_direct = insert && insert_recheck && insert_reached && !insert_expiring;
-  assign insert_write = insert && !insert_direct && !insert_far && !insert_expiring;
+  // Compares of the three candidates
+  // Each candidate is compared with E and C of its own channel, side by side,
+  // and the pick, which waits for started and rollback_active, only selects
+  // the results. That keeps the pick and the sequence compares in parallel
+  // behind channel_state. The window range (0 <= s - E < DEPTH) is taken from
+  // equalities of the upper bits, with the decrement on the side of s.
+  localparam int unsigned CANDIDATES = 3;
+  localparam int unsigned SETTLED = 2;
+  localparam int unsigned HIGH_W = SEQ_W - SLOT_W;
+
+  rft_cls_t [CANDIDATES-1:0] candidate;
+  logic     [CANDIDATES-1:0] pick;
+  logic     [CANDIDATES-1:0] candidate_passed;
+  logic     [CANDIDATES-1:0] candidate_far;
+  logic     [CANDIDATES-1:0] candidate_final;
+  logic     [CANDIDATES-1:0] candidate_expiring;
+  logic     [CANDIDATES-1:0] candidate_direct;
+  logic     [CANDIDATES-1:0] candidate_write;
+
+  assign candidate = {settled_entry, stage_out[1], stage_out[0]};
+  assign pick = {settled_valid, stage_ready};
+
+  always_comb begin
+    for (int unsigned k = 0; k < CANDIDATES; k++) begin
+      seq_t              seq;
+      seq_t              expected;
+      seq_t              commit;
+      logic [HIGH_W-1:0] seq_high_less;
+      logic              same;
+      logic              in_window;
+      seq = candidate[k].msg.seq[SEQ_W-1:0];
+      expected = channel_state[candidate[k].channel].expected[SEQ_W-1:0];
+      commit = channel_state[candidate[k].channel].commit[SEQ_W-1:0];
+      seq_high_less = seq[SEQ_W-1:SLOT_W] - 1'b1;
+      same = seq == expected;
+      in_window = (seq[SEQ_W-1:SLOT_W] == expected[SEQ_W-1:SLOT_W] &&
+          seq[SLOT_W-1:0] >= expected[SLOT_W-1:0]) || (seq_high_less == expected[SEQ_W-1:SLOT_W] &&
+          seq[SLOT_W-1:0] < expected[SLOT_W-1:0]);
+      candidate_passed[k] = seq_lt(seq, expected);
+      candidate_far[k] = !candidate_passed[k] && !in_window;
+      candidate_final[k] = seq_lt(seq, commit);
+      candidate_expiring[k] = expiry_valid && expiry_channel == candidate[k].channel;
+
+      // A staged entry that E has reached goes back to the classifier, because
+      // the copy that moved E can still be rolled back. A redone or drained
+      // entry of a frame that had ended good was ahead of E when it was
+      // classified, so it is written to its slot even when E has passed it
+      // since. A rollback that rewinds E to it then drains it.
+      if (k == SETTLED) begin
+        candidate_direct[k] = 1'b0;
+        candidate_write[k]  = !candidate_far[k] && !candidate_expiring[k];
+      end else begin
+        candidate_direct[k] = (candidate_passed[k] || same) && !candidate_expiring[k];
+        candidate_write[k]  = in_window && !same && !candidate_expiring[k];
+      end
+    end
+  end
+
+  assign insert_passed = (pick & candidate_passed) != '0;
+  assign insert_far = (pick & candidate_far) != '0;
+  assign insert_final = (pick & candidate_final) != '0;
+  assign insert_direct = (pick & candidate_direct) != '0;
+  assign insert_write = (pick & candidate_write) != '0;
 
   // C never moves back on a started channel, so an entry below C is a
   // duplicate wherever it is classified. It is counted and dropped here, and
@@ -553,6 +596,38 @@ module rft_recov_window
     );
   endproperty
   assert property (stale_read_final);
+
+  // The candidate compares give the outcome of the selected entry's own compare
+  seq_t check_expected;
+  seq_t check_distance;
+  logic check_passed;
+  logic check_reached;
+  logic check_far;
+  logic check_expiring;
+  logic check_direct;
+  logic check_write;
+
+  assign check_expected = channel_state[insert_entry.channel].expected[SEQ_W-1:0];
+  assign check_distance = insert_seq - check_expected;
+  assign check_passed = seq_lt(insert_seq, check_expected);
+  assign check_reached = check_passed || check_distance == '0;
+  assign check_far = !check_passed && check_distance >= seq_t'(DEPTH);
+  assign check_expiring = expiry_valid && expiry_channel == insert_entry.channel;
+  assign check_direct = insert && insert_recheck && check_reached && !check_expiring;
+  assign check_write = insert && !check_direct && !check_far && !check_expiring;
+
+  property candidate_outcome;
+    @(posedge clk) disable iff (!rst_n) insert |-> insert_direct == check_direct &&
+        insert_write == check_write && insert_far == check_far && insert_passed == check_passed &&
+        insert_final == seq_lt(
+        insert_seq, channel_state[insert_entry.channel].commit[SEQ_W-1:0]
+    );
+  endproperty
+  property no_pick_no_insert;
+    @(posedge clk) disable iff (!rst_n) !insert |-> !insert_direct && !insert_write;
+  endproperty
+  assert property (candidate_outcome);
+  assert property (no_pick_no_insert);
 
   // drain_next reports the slot flags of E + 1 from the cycle before
   property next_registered;
