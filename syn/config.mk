@@ -93,8 +93,11 @@ export SDC_FILE = $(RFT_ROOT)/syn/rft.sdc
 ifneq ($(strip $(RFT_CFG)),)
 export VERILOG_TOP_PARAMS = CFG $(RFT_CFG)
 endif
+# rft_arb's queue macros are written in whole words, with the write mask tied high
+RFT_WHOLE_WORDS_rft_arb = 1
 RFT_DEFINES = $(patsubst +define+%,-D %,$(filter +define+%,$(RFT_SOURCES))) \
-  $(if $(strip $(RFT_FLOP_BITS)),-D RFT_FLOP_BITS_MAX=$(RFT_FLOP_BITS))
+  $(if $(strip $(RFT_FLOP_BITS)),-D RFT_FLOP_BITS_MAX=$(RFT_FLOP_BITS)) \
+  $(if $(strip $(RFT_WHOLE_WORDS_$(RFT_UNIT))),-D RFT_MACRO_WHOLE_WORDS)
 ifneq ($(strip $(RFT_DEFINES)),)
 export VERILOG_DEFINES = $(strip $(RFT_DEFINES))
 endif
@@ -160,11 +163,32 @@ RFT_HOLD_BUFFERS ?= $(RFT_HOLD_BUFFERS_$(RFT_UNIT))
 # platform keeps every xp67 cell out to ease congestion, so the hold cells are let in for the
 # timing repair only and every other step keeps the platform's list. No check or margin changes.
 RFT_HOLD_CELLS_rft_dec = HB*xp67_ASAP7_75t_*
+
+# rft_arb registers its frame ends, the gap timeout and the redo and drain entries from its
+# ports and writes every line message into the queue macros, so 3,758 endpoints failed hold
+# after clock tree synthesis, at worst -381 ps at WC (flops behind 310-330 ps of clock tree) and
+# -303 ps at BC (macro write data). Its repair gets the hold cells and an allowance of the unit's
+# size like rft_dec, and its register loads get branches of their own (syn/rft_hold_buffers.tcl),
+# because many of those inputs also start its longest setup paths.
+RFT_HOLD_BUFFERS_rft_arb = 100
+RFT_HOLD_CELLS_rft_arb = HB*xp67_ASAP7_75t_*
+RFT_REGISTER_BRANCHES_rft_arb = 1
 ifneq ($(strip $(RFT_HOLD_BUFFERS)),)
 export RFT_HOLD_BUFFER_PERCENT = $(RFT_HOLD_BUFFERS)
 export RFT_HOLD_CELLS = $(RFT_HOLD_CELLS_$(RFT_UNIT))
+export RFT_REGISTER_BRANCHES = $(RFT_REGISTER_BRANCHES_$(RFT_UNIT))
 export PRE_CTS_TCL = $(RFT_ROOT)/syn/rft_hold_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(RFT_ROOT)/syn/rft_hold_buffers.tcl
+endif
+
+# Setup repair margin
+# No repair runs after detailed routing, and rft_arb's repair after global routing had ended at
+# -33.1 ps (b223e19), so its setup repair aims 30 ps above zero. A positive margin only asks more
+# of the repair, the checks stay at zero.
+RFT_SETUP_MARGIN_rft_arb = 30
+RFT_SETUP_MARGIN ?= $(RFT_SETUP_MARGIN_$(RFT_UNIT))
+ifneq ($(strip $(RFT_SETUP_MARGIN)),)
+export SETUP_SLACK_MARGIN = $(RFT_SETUP_MARGIN)
 endif
 
 # Pins on two layers each way, 1 track apart, with the clock pin placed first on its own

@@ -64,11 +64,22 @@ module rft_ram_1r1w #(
     end
 
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-      logic bank_read_enable;
-      logic bank_write_enable;
+      logic                   bank_read_enable;
+      logic                   bank_write_enable;
+      logic [MACRO_WIDTH-1:0] bank_write_mask;
 
       assign bank_read_enable  = read_enable && (BANKS == 1 || read_bank == BANK_W'(bank));
       assign bank_write_enable = write_enable && (BANKS == 1 || write_bank == BANK_W'(bank));
+
+      // Whole-word writes
+      // wen_in gates every write, so the mask can be tied high. A unit with
+      // RFT_MACRO_WHOLE_WORDS does so, because a write enable that also drives the 64 mask pins
+      // of each macro was buffered as one long chain along the macro pins.
+`ifdef RFT_MACRO_WHOLE_WORDS
+      assign bank_write_mask = '1;
+`else
+      assign bank_write_mask = {MACRO_WIDTH{bank_write_enable}};
+`endif
 
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
         if (MACRO_DEPTH == 128) begin : g_128x64
@@ -80,7 +91,7 @@ module rft_ram_1r1w #(
               .raddr_in(wide_read_addr[MACRO_ADDR_W-1:0]),
               .waddr_in(wide_write_addr[MACRO_ADDR_W-1:0]),
               .wdata_in(padded_write_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in({MACRO_WIDTH{bank_write_enable}}),
+              .wmask_in(bank_write_mask),
               .rdata_out(bank_read_data[bank][column*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end else if (MACRO_DEPTH == 64) begin : g_64x64
@@ -92,7 +103,7 @@ module rft_ram_1r1w #(
               .raddr_in(wide_read_addr[MACRO_ADDR_W-1:0]),
               .waddr_in(wide_write_addr[MACRO_ADDR_W-1:0]),
               .wdata_in(padded_write_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in({MACRO_WIDTH{bank_write_enable}}),
+              .wmask_in(bank_write_mask),
               .rdata_out(bank_read_data[bank][column*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end else begin : g_32x46
@@ -104,7 +115,7 @@ module rft_ram_1r1w #(
               .raddr_in(wide_read_addr[MACRO_ADDR_W-1:0]),
               .waddr_in(wide_write_addr[MACRO_ADDR_W-1:0]),
               .wdata_in(padded_write_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in({MACRO_WIDTH{bank_write_enable}}),
+              .wmask_in(bank_write_mask),
               .rdata_out(bank_read_data[bank][column*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end
