@@ -168,15 +168,16 @@ RFT_HOLD_CELLS_rft_dec = HB*xp67_ASAP7_75t_*
 # ports and writes every line message into the queue macros, so 3,758 endpoints failed hold
 # after clock tree synthesis, at worst -381 ps at WC (flops behind 310-330 ps of clock tree) and
 # -303 ps at BC (macro write data). Its repair gets the hold cells and an allowance of the unit's
-# size like rft_dec, and its register loads get branches of their own (syn/rft_hold_buffers.tcl),
-# because many of those inputs also start its longest setup paths.
+# size like rft_dec. Its register loads get branches of their own with most of the hold delay
+# (syn/rft_hold_buffers.tcl), because many of those inputs also start its longest setup paths and
+# because the repair adds one cell per visit. HB4xp67 gives about 70 ps at WC and 35 ps at BC.
 RFT_HOLD_BUFFERS_rft_arb = 100
 RFT_HOLD_CELLS_rft_arb = HB*xp67_ASAP7_75t_*
-RFT_REGISTER_BRANCHES_rft_arb = 1
+RFT_REGISTER_CHAIN_rft_arb = HB4xp67_ASAP7_75t_R 70 35
 ifneq ($(strip $(RFT_HOLD_BUFFERS)),)
 export RFT_HOLD_BUFFER_PERCENT = $(RFT_HOLD_BUFFERS)
 export RFT_HOLD_CELLS = $(RFT_HOLD_CELLS_$(RFT_UNIT))
-export RFT_REGISTER_BRANCHES = $(RFT_REGISTER_BRANCHES_$(RFT_UNIT))
+export RFT_REGISTER_CHAIN = $(RFT_REGISTER_CHAIN_$(RFT_UNIT))
 export PRE_CTS_TCL = $(RFT_ROOT)/syn/rft_hold_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(RFT_ROOT)/syn/rft_hold_buffers.tcl
 endif
