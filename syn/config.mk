@@ -173,7 +173,7 @@ RFT_HOLD_CELLS_rft_dec = HB*xp67_ASAP7_75t_*
 # because the repair adds one cell per visit. HB4xp67 gives about 70 ps at WC and 35 ps at BC.
 RFT_HOLD_BUFFERS_rft_arb = 100
 RFT_HOLD_CELLS_rft_arb = HB*xp67_ASAP7_75t_*
-RFT_REGISTER_CHAIN_rft_arb = HB4xp67_ASAP7_75t_R 70 35
+RFT_REGISTER_CHAIN_rft_arb = BUFx2_ASAP7_75t_R HB4xp67_ASAP7_75t_R 70 35
 ifneq ($(strip $(RFT_HOLD_BUFFERS)),)
 export RFT_HOLD_BUFFER_PERCENT = $(RFT_HOLD_BUFFERS)
 export RFT_HOLD_CELLS = $(RFT_HOLD_CELLS_$(RFT_UNIT))

@@ -6,19 +6,18 @@ rename repair_timing_helper orfs_repair_timing_helper
 # cell per driver and visit. Where an input feeds a flop or a macro pin directly and also logic on
 # a long path, the delay fell on both and was taken back, so those register loads kept their whole
 # hold violation (rft_arb's frame end flops at -381 ps), and the other inputs needed more visits
-# than the repair makes. A unit with RFT_REGISTER_CHAIN (cell, and its delay in ps at WC and BC)
-# gets, before its first repair, a branch of its own in front of the hold-failing flop and macro
-# pins of each net: a BUFx2 where the net has other loads, then as many of the cell as the worst
-# hold slack of those pins asks for in either corner, as far as their setup slack allows. The
-# repair then only finishes what is left.
+# than the repair makes. A unit with RFT_REGISTER_CHAIN (a buffer, a hold cell and the hold cell's
+# delay in ps at WC and BC) gets, before its first repair, a branch of its own in front of the
+# hold-failing flop and macro pins of each net: the buffer where the net has other loads, then as
+# many hold cells as the worst hold slack of those pins asks for in either corner, as far as their
+# setup slack allows. The repair then only finishes what is left.
 proc rft_register_branches {} {
   if {[llength [get_cells -quiet rft_register_branch*]] > 0} {
     return
   }
   set block [ord::get_db_block]
   set dbu [$block getDbUnitsPerMicron]
-  set buffer [lindex $::env(MIN_BUF_CELL_AND_PORTS) 0]
-  lassign $::env(RFT_REGISTER_CHAIN) chain_cell delay_wc delay_bc
+  lassign $::env(RFT_REGISTER_CHAIN) buffer chain_cell delay_wc delay_bc
 
   # Hold slack of every failing endpoint in each corner
   set slacks [dict create]
