@@ -93,8 +93,12 @@ export SDC_FILE = $(RFT_ROOT)/syn/rft.sdc
 ifneq ($(strip $(RFT_CFG)),)
 export VERILOG_TOP_PARAMS = CFG $(RFT_CFG)
 endif
-# rft_arb's queue macros are written in whole words, with the write mask tied high
+# rft_arb's queue macros are written in whole words, with the write mask tied high. So are
+# rft_recov's staging, window and pool link macros, whose write enables come from its ports through
+# the insert and push decisions. With the mask on the enable, the mask pins were its worst setup
+# endpoints after clock tree synthesis (-1,387 ps before repair, d95a423).
 RFT_WHOLE_WORDS_rft_arb = 1
+RFT_WHOLE_WORDS_rft_recov = 1
 RFT_DEFINES = $(patsubst +define+%,-D %,$(filter +define+%,$(RFT_SOURCES))) \
   $(if $(strip $(RFT_FLOP_BITS)),-D RFT_FLOP_BITS_MAX=$(RFT_FLOP_BITS)) \
   $(if $(strip $(RFT_WHOLE_WORDS_$(RFT_UNIT))),-D RFT_MACRO_WHOLE_WORDS)
@@ -152,7 +156,7 @@ export PLACE_DENSITY ?= $(or $(strip $(RFT_PLACE_DENSITY)),0.60)
 RFT_HOLD_BUFFERS_rft_csr = 50
 RFT_HOLD_BUFFERS_rft_syst = 50
 RFT_HOLD_BUFFERS_rft_dec = 100
-RFT_HOLD_BUFFERS_rft_recov = 50
+RFT_HOLD_BUFFERS_rft_recov = 100
 RFT_HOLD_BUFFERS ?= $(RFT_HOLD_BUFFERS_$(RFT_UNIT))
 
 # rft_dec writes the array tail from its input ports straight into the ladder RAM macros, about
@@ -174,6 +178,14 @@ RFT_HOLD_CELLS_rft_dec = HB*xp67_ASAP7_75t_*
 RFT_HOLD_BUFFERS_rft_arb = 100
 RFT_HOLD_CELLS_rft_arb = HB*xp67_ASAP7_75t_*
 RFT_REGISTER_CHAIN_rft_arb = BUFx2_ASAP7_75t_R HB4xp67_ASAP7_75t_R 70 35
+
+# rft_recov writes pool pushes and staged messages from its ports straight into macros and
+# registers its other inputs, and after clock tree synthesis 4,892 endpoints failed hold (-454 ps
+# at the pool data macro). Its hold repair stalled at -436 ps on a staging macro's write data,
+# whose input also starts the staging push. It gets the same hold cells, register branches and
+# allowance as rft_arb.
+RFT_HOLD_CELLS_rft_recov = HB*xp67_ASAP7_75t_*
+RFT_REGISTER_CHAIN_rft_recov = BUFx2_ASAP7_75t_R HB4xp67_ASAP7_75t_R 70 35
 ifneq ($(strip $(RFT_HOLD_BUFFERS)),)
 export RFT_HOLD_BUFFER_PERCENT = $(RFT_HOLD_BUFFERS)
 export RFT_HOLD_CELLS = $(RFT_HOLD_CELLS_$(RFT_UNIT))
