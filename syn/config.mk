@@ -122,7 +122,10 @@ RFT_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(RFT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(RFT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+# rft_recov's macros keep 4 um around them. At 2 um the macro placer left a channel 0.2 um wide
+# between two of its macros (c9b269e), which the power grid could not fill (PDN-0179).
+RFT_MACRO_HALO_rft_recov = 4 4
+export MACRO_PLACE_HALO = $(or $(RFT_MACRO_HALO_$(RFT_UNIT)),2 2)
 
 # Macros stay 12 um inside the core. The macro placer had put ten of rft_arb's twelve macros
 # against the bottom edge, and the input flops and hold buffers of the 411 pins there found no
