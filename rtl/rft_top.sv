@@ -181,7 +181,8 @@ module rft_top
   logic                                                      cls_valid;
   logic                                                      cls_ready;
   rft_cls_t                                                  cls;
-  logic                                                      journal_room;
+  logic                                                      journal_free;
+  logic                                                      journal_spare;
   logic                                                      ahead_valid;
   rft_cls_t                                                  ahead;
   logic                                                      drain_valid;
@@ -379,7 +380,8 @@ module rft_top
       .cls_valid(cls_valid),
       .cls_ready(cls_ready),
       .cls(cls),
-      .journal_room(journal_room),
+      .journal_free(journal_free),
+      .journal_spare(journal_spare),
       .line_hold(line_hold),
       .ahead_valid(ahead_valid),
       .ahead(ahead),
@@ -438,7 +440,8 @@ module rft_top
       .cls_valid(cls_valid),
       .cls_ready(cls_ready),
       .cls(cls),
-      .journal_room(journal_room),
+      .journal_free(journal_free),
+      .journal_spare(journal_spare),
       .a_start_valid(rx_a_start_valid),
       .a_start(rx_a_start),
       .b_start_valid(rx_b_start_valid),

@@ -137,7 +137,8 @@ module rft_arb_journal_formal
   logic                                      cls_valid;
   logic                                      cls_ready;
   rft_cls_t                                  cls;
-  logic                                      journal_room;
+  logic                                      journal_free;
+  logic                                      journal_spare;
   logic               [                 1:0] line_hold;
   logic                                      ahead_valid;
   rft_cls_t                                  ahead;
@@ -180,7 +181,8 @@ module rft_arb_journal_formal
       .cls_valid(cls_valid),
       .cls_ready(cls_ready),
       .cls(cls),
-      .journal_room(journal_room),
+      .journal_free(journal_free),
+      .journal_spare(journal_spare),
       .line_hold(line_hold),
       .ahead_valid(ahead_valid),
       .ahead(ahead),
@@ -235,6 +237,7 @@ module rft_arb_journal_formal
   logic                     pipe_idle;
 
   assign cls_ready = !journal_full && !journal_hold;
+  assign journal_free = !journal_full;
   assign take = cls_valid && cls_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -293,7 +296,7 @@ module rft_arb_journal_formal
       .alloc_line(cls.line),
       .alloc_tag(cls.tag),
       .full(journal_full),
-      .room(journal_room),
+      .spare(journal_spare),
       .a_start_valid(rx_start_valid[RFT_LINE_A]),
       .a_start(rx_start[RFT_LINE_A]),
       .b_start_valid(rx_start_valid[RFT_LINE_B]),

@@ -25,7 +25,8 @@ module rft_arb
     output logic           cls_valid,
     input  logic           cls_ready,
     output rft_cls_t       cls,
-    input  logic           journal_room,
+    input  logic           journal_free,
+    input  logic           journal_spare,
     input  logic     [1:0] line_hold,
     output logic           ahead_valid,
     output rft_cls_t       ahead,
@@ -552,6 +553,11 @@ module rft_arb
   assign line_stall = (head_live & head_disturbed) != '0;
   assign a_first = head_live[0] && (!head_live[1] || a_older);
   assign load = !cls_valid || cls_ready;
+
+  // Room for a message behind the one on cls, if any
+  logic journal_room;
+
+  assign journal_room = cls_valid ? journal_spare : journal_free;
 
   always_comb begin
     pick = '0;

@@ -36,7 +36,8 @@ module rft_book
     input  logic     cls_valid,
     output logic     cls_ready,
     input  rft_cls_t cls,
-    output logic     journal_room,
+    output logic     journal_free,
+    output logic     journal_spare,
 
     // Oldest entry and held tags for the frame kill in rft_arb
     input  logic                             a_start_valid,
@@ -256,7 +257,12 @@ module rft_book
   // rft_arb takes a redo entry in every cycle in which its cls register is
   // free, so the handshake is formed here from cls and no path runs from
   // cls_ready through rft_arb and back.
-  assign redo_ready = !cls_valid || cls_ready;
+  assign redo_ready   = !cls_valid || cls_ready;
+
+  // Room in the journal is sent for both cases, one free entry and one
+  // behind the entry on cls, and rft_arb picks with its own cls_valid. Only
+  // the journal's count reaches these outputs.
+  assign journal_free = !journal_full;
 
   rft_book_journal #(
       .CFG(CFG)
@@ -269,7 +275,7 @@ module rft_book
       .alloc_line(cls.line),
       .alloc_tag(cls.tag),
       .full(journal_full),
-      .room(journal_room),
+      .spare(journal_spare),
       .a_start_valid(a_start_valid),
       .a_start(a_start),
       .b_start_valid(b_start_valid),

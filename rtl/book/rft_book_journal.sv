@@ -26,7 +26,7 @@ module rft_book_journal
     input  logic                     alloc_line,
     input  logic     [RFT_TAG_W-1:0] alloc_tag,
     output logic                     full,
-    output logic                     room,
+    output logic                     spare,
 
     // State for the kill of the oldest entry's frame in rft_arb, when a
     // message finds no room or a line starts a frame with a tag that the
@@ -306,7 +306,7 @@ module rft_book_journal
       .alloc_tag(alloc_tag),
       .write_valid(write_valid),
       .full(full),
-      .room(room),
+      .spare(spare),
       .alloc_index(alloc_index),
       .write_index(write_index),
       .a_end_valid(a_end_valid),

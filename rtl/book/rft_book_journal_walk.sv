@@ -29,7 +29,7 @@ module rft_book_journal_walk
     input  logic     [RFT_TAG_W-1:0] alloc_tag,
     input  logic                     write_valid,
     output logic                     full,
-    output logic                     room,
+    output logic                     spare,
     output logic     [    IDX_W-1:0] alloc_index,
     output logic     [    IDX_W-1:0] write_index,
 
@@ -111,7 +111,7 @@ module rft_book_journal_walk
   logic [        1:0]                first_valid;
 
   assign full   = used == COUNT_W'(DEPTH);
-  assign room   = used + COUNT_W'(cls_pending) < COUNT_W'(DEPTH);
+  assign spare  = used + 1'b1 < COUNT_W'(DEPTH);
   assign normal = (state == WALK_IDLE) && !bad_waiting;
   assign hold   = (state == WALK_BACK) || (state == WALK_SETTLE);
 

@@ -141,20 +141,74 @@ module rft_book_update
   rft_msg_t        replay_msg;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The pool and the journal scan never replay at the same time
-  assign replay_msg = convert_valid ? convert : replay.msg;
-
   // During a rollback only the classifier and the undo walk enter
   assign cls_ready = !journal_full && !journal_hold;
   assign take_journal = cls_valid && cls_ready;
   assign take_apply = take_journal && (cls.cls == RFT_CLS_APPLY);
-  // A snapshot write goes ahead of the replay, so that decisions never wait for a long replay
+
+  // Snapshot writes and replays
+  // Their ready flags come from flops only, because the port budget leaves
+  // no time for a path from cls to them. A transfer that meets a live apply
+  // waits in a holding register and enters in the next slot that the
+  // applies leave, so the order of entry is the same as with a ready that
+  // waited for the slot. A snapshot write goes ahead of the replay, so that
+  // decisions never wait for a long replay.
+  logic                       snap_accept;
+  logic                       snap_waiting;
+  logic                       snap_offer;
+  logic     [INST_ADDR_W-1:0] snap_wait_instrument;
+  logic     [  RFT_SEQ_W-1:0] snap_wait_seq;
+  logic     [INST_ADDR_W-1:0] snap_instrument;
+  logic     [  RFT_SEQ_W-1:0] snap_seq;
+  logic                       replay_accept;
+  logic                       replay_waiting;
+  logic                       replay_offer;
+  logic                       replay_slot;
+  /* verilator lint_off UNUSEDSIGNAL */
+  rft_msg_t                   replay_wait_msg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign snap_busy = (s1_kind == OP_SNAP) || (s2_kind == OP_SNAP);
-  assign snap_write_ready = !take_apply && !snap_busy && !rollback_active;
-  assign take_snap = snap_write_valid && snap_write_ready;
-  assign replay_ready = !take_apply && !take_snap && !rollback_active;
-  assign take_replay = (replay_valid || convert_valid) && replay_ready;
-  assign convert_ready = replay_ready;
+  assign snap_write_ready = !snap_waiting && !snap_busy && !rollback_active;
+  assign snap_accept = snap_write_valid && snap_write_ready;
+  assign snap_offer = snap_waiting || snap_accept;
+  assign snap_instrument = snap_waiting ? snap_wait_instrument :
+      snap_write.instrument[INST_ADDR_W-1:0];
+  assign snap_seq = snap_waiting ? snap_wait_seq : snap_write.seq;
+  assign take_snap = snap_offer && !take_apply && !rollback_active;
+
+  // The pool and the journal scan never replay at the same time, and a
+  // waiting pool replay goes first
+  assign replay_ready = !replay_waiting && !rollback_active;
+  assign replay_accept = replay_valid && replay_ready;
+  assign replay_offer = replay_waiting || replay_accept;
+  assign replay_slot = !take_apply && !take_snap && !rollback_active;
+  assign take_replay = (replay_offer || convert_valid) && replay_slot;
+  assign convert_ready = replay_slot && !replay_offer;
+
+  always_comb begin
+    replay_msg = convert;
+    if (replay_waiting) replay_msg = replay_wait_msg;
+    else if (replay_accept) replay_msg = replay.msg;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_waiting   <= 1'b0;
+      replay_waiting <= 1'b0;
+    end else begin
+      snap_waiting   <= snap_offer && !take_snap;
+      replay_waiting <= replay_offer && !take_replay;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (snap_accept) begin
+      snap_wait_instrument <= snap_write.instrument[INST_ADDR_W-1:0];
+      snap_wait_seq <= snap_write.seq;
+    end
+    if (replay_accept) replay_wait_msg <= replay.msg;
+  end
 
   // The instrument that a replay is about to turn valid is valid here from
   // the cycle in which the journal scan finishes, so that no live apply
@@ -185,7 +239,7 @@ module rft_book_update
       entry = '{
           instrument: replay_msg.instrument[INST_ADDR_W-1:0],
           stale: 1'b0,
-          convert: convert_valid,
+          convert: !replay_offer,
           index: convert_index,
           op: replay_msg.op,
           side: replay_msg.side,
@@ -206,7 +260,7 @@ module rft_book_update
       };
     end else if (take_snap) begin
       entry_kind = OP_SNAP;
-      entry.instrument = snap_write.instrument[INST_ADDR_W-1:0];
+      entry.instrument = snap_instrument;
     end else if (take_scrub) begin
       entry_kind = OP_SCRUB;
       entry.instrument = scrub_pick;
@@ -266,15 +320,15 @@ module rft_book_update
       .apply_instrument(entry.instrument),
       .apply_seq(cls.msg.seq),
       .snap_valid(take_snap),
-      .snap_instrument(snap_write.instrument[INST_ADDR_W-1:0]),
-      .snap_seq(snap_write.seq),
+      .snap_instrument(snap_instrument),
+      .snap_seq(snap_seq),
       .held(s2_held)
   );
 
   always_ff @(posedge clk) begin
     s1_op  <= entry;
     s1_cls <= cls;
-    if (take_snap) begin
+    if (snap_accept) begin
       snap_hold[RFT_SIDE_BID] <= snap_write.bid;
       snap_hold[RFT_SIDE_ASK] <= snap_write.ask;
     end
