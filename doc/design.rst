@@ -532,11 +532,13 @@ both are high.
      - entries resubmitted by the forward walk of a rollback, with the
        highest priority. An entry is taken in every cycle in which ``cls`` is
        free (not ``cls_valid`` or ``cls_ready``).
-   * - ``journal_room``
-     - low when the journal has no entry left behind the one on ``cls``. An
-       apply or shadow from a line or a window then stays in place and kills
-       the oldest journal frame, and it is classified again after the
-       rollback that the kill starts
+   * - ``journal_free``, ``journal_spare``
+     - from ``rft_book``: at least one and at least two journal entries are
+       free. ``rft_arb`` takes ``journal_spare`` while ``cls`` holds an entry
+       and ``journal_free`` otherwise, as the room for a message behind the
+       one on ``cls``. Without room, an apply or shadow from a line or a
+       window stays in place and kills the oldest journal frame, and it is
+       classified again after the rollback that the kill starts
    * - ``kill_valid``, ``kill_full``, ``kill_line``, ``kill_tag``
      - the frame that owns the oldest journal entry is treated as bad,
        because a message found no room (``kill_full``) or a held tag is
@@ -934,6 +936,17 @@ so the queue can never fill. Replays run one at a time from the queue head.
 Each walks the instrument's pool list and then follows the instrument's
 chain in the journal, as described below. In the book a snapshot write takes a free slot ahead of a
 replay, so that a long replay never holds decisions back.
+
+``snap_write_ready`` and ``replay_ready`` come from flops in ``rft_book``,
+because a path from ``cls`` to them would cross the unit without a flop. The
+book takes a snapshot write whenever no rollback runs, no other snapshot
+write is on its way and its holding register is free, and a replay whenever
+no rollback runs and its own holding register is free. A transfer that meets
+a live apply in its cycle (or, for a replay, a snapshot write) waits in the
+register and enters the pipeline in the next slot that is left, ahead of
+anything newer from the same port. The order in which the pipeline sees
+applies, snapshot writes and replays is therefore the same as if the ready
+had waited for the slot, and only ``rft_recov`` sees the handshake earlier.
 
 A snapshot that finds its channel not started is a start, and we only ask
 for it. ``rft_recov`` decides from the registered started bit, so the

@@ -441,6 +441,14 @@ module tb_book;
   cls_item_t cls_queue[$];
   rft_cls_t replay_queue[$];
   snap_write_t snap_queue[$];
+
+  // A snapshot write or replay that the book has taken but that has not found a free slot yet.
+  // The ready flags come from flops, so a transfer that meets a live apply (and a replay that
+  // meets a snapshot write) waits in the book and enters at the next free slot.
+  bit snap_held;
+  snap_write_t snap_held_write;
+  bit replay_held;
+  rft_cls_t replay_held_cls;
   rft_frame_end_t end_queue[2][$];
 
   typedef struct {
@@ -693,6 +701,8 @@ module tb_book;
 
   task automatic drive();
     longint edge_p = cycle + 1;
+    bit apply_taken;
+    bit snap_taken;
     cls_valid = 1'b0;
     replay_valid = 1'b0;
     snap_write_valid = 1'b0;
@@ -800,17 +810,29 @@ module tb_book;
       else void'(cls_queue.pop_front());
     end
     if (replay_valid && replay_ready) begin
-      void'(model_update(replay.msg, 1, edge_p));
+      replay_held = 1;
+      replay_held_cls = replay;
       void'(replay_queue.pop_front());
     end
     if (snap_write_valid && snap_write_ready) begin
-      int i = int'(snap_write.instrument);
-      book[i][BID] = snap_write.bid;
-      book[i][ASK] = snap_write.ask;
-      kept[i] = 1;
-      kept_seq[i] = snap_write.seq;
-      push_write(edge_p, i, 2'b11);
+      snap_held = 1;
+      snap_held_write = snap_write;
       void'(snap_queue.pop_front());
+    end
+    apply_taken = cls_valid && cls_ready && cls.cls == RFT_CLS_APPLY;
+    snap_taken = snap_held && !apply_taken && !rollback_active;
+    if (snap_taken) begin
+      int i = int'(snap_held_write.instrument);
+      book[i][BID] = snap_held_write.bid;
+      book[i][ASK] = snap_held_write.ask;
+      kept[i] = 1;
+      kept_seq[i] = snap_held_write.seq;
+      push_write(edge_p, i, 2'b11);
+      snap_held = 0;
+    end
+    if (replay_held && !apply_taken && !snap_taken && !rollback_active) begin
+      void'(model_update(replay_held_cls.msg, 1, edge_p));
+      replay_held = 0;
     end
 
     // Mirror reads
@@ -886,6 +908,7 @@ module tb_book;
   task automatic wait_idle();
     int guard = 0;
     while ((cls_queue.size() > 0 || replay_queue.size() > 0 || snap_queue.size() > 0 ||
+            snap_held || replay_held ||
             end_queue[0].size() > 0 || end_queue[1].size() > 0 || rollback_active ||
             redo_cls_queue.size() > 0) && guard < 5000) begin
       @(negedge clk);
@@ -1096,6 +1119,8 @@ module tb_book;
     cls_queue.delete();
     replay_queue.delete();
     snap_queue.delete();
+    snap_held = 0;
+    replay_held = 0;
     end_queue[0].delete();
     end_queue[1].delete();
     mirror_expect.delete();
@@ -2099,7 +2124,7 @@ module tb_book;
         if (i < 0) continue;
         snapshot(i, ladder(BID, 100 + n % 7, $urandom_range(0, L)), ladder(
                  ASK, 120, $urandom_range(0, L)));
-        while (snap_queue.size() > 0) @(negedge clk);
+        while (snap_queue.size() > 0 || snap_held) @(negedge clk);
         stale[i] = 1'b0;
       end else if (choice < 95) begin
         stale[i] = 1'b1;
