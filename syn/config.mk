@@ -38,17 +38,19 @@ RFT_FLOP_BITS_rft_recov = 512
 RFT_CFG_rft_dec = '{instruments:16,levels:4,spreads:4,channels:4,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:64,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:8,tag_width:8,seq_width:32}
 RFT_FLOP_BITS_rft_dec = 512
 
-# rft_book at the counts of the reduced build with 16 frame tags per line instead of 256 and two
-# levels instead of four. The journal counts its entries per line and tag, and at 8-bit tags these
-# 512 counters alone came to 44,514 of the unit's 95,669 cells (yosys, before mapping). The tag
-# counters, verdicts, reuse check and wrap from 15 to 1 are the same at 4 bits, and every unit
-# takes the tag width from CFG, so a whole block of this configuration runs the top-level tests.
-# Two levels keep the add that shifts a level out, the delete that refills the last level and
-# the neighbour compares of the integrity check, as in rft_syst. Most of the rest were the SECDED
-# decoders of the master and the mirrors, one per level and side. RFT_FLOP_BITS puts every array
-# over 512 bits on macros.
-RFT_CFG_rft_book = '{instruments:16,levels:2,spreads:8,channels:4,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:64,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:16,tag_width:4,seq_width:32}
-RFT_FLOP_BITS_rft_book = 512
+# rft_book at the reduced build's instrument count with two levels, a 32-entry journal and 3-bit
+# frame tags. The journal counts its entries per line and tag, and at 8-bit tags these 512 counters
+# alone came to 44,514 of the unit's 95,669 cells at the reduced build's counts (yosys before
+# mapping). At 4-bit tags, two levels and a 64-entry journal the flow's synthesis still gave 42,182
+# cells, most of them in the chains of the replay scan (per journal entry and instrument), the
+# mirror decoders and the tag counters. The counters, verdicts, tag reuse and the wrap from 7 to 1
+# work the same at 3 bits, and every unit takes the tag width and the journal depth from CFG, so a
+# whole block of this configuration runs the top-level tests. Two levels keep the add that shifts
+# a level out, the delete that refills the last level and both neighbour compares of the integrity
+# check, as in rft_syst. RFT_FLOP_BITS puts every array over 256 bits on macros, which moves the
+# kept sequences (16 x 32 bits) off flops.
+RFT_CFG_rft_book = '{instruments:16,levels:2,spreads:8,channels:4,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:32,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:16,tag_width:3,seq_width:32}
+RFT_FLOP_BITS_rft_book = 256
 
 # Ratio build (RFT_BUILD=ratio)
 # A unit takes the calendar configuration unless its CFG is set, so every unit of the ratio build
@@ -71,7 +73,7 @@ RFT_CFG_ratio_rft_dec = '{instruments:16,levels:4,spreads:4,channels:4,legs:3,ra
 
 # rft_book at the calendar unit's counts, where the ratio build adds the fifth copy, the mirror of
 # the third leg.
-RFT_CFG_ratio_rft_book = '{instruments:16,levels:2,spreads:8,channels:4,legs:3,ratio_build:1'b1,book_copies:5,journal_depth:64,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:16,tag_width:4,seq_width:32}
+RFT_CFG_ratio_rft_book = '{instruments:16,levels:2,spreads:8,channels:4,legs:3,ratio_build:1'b1,book_copies:5,journal_depth:32,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:16,tag_width:3,seq_width:32}
 
 # The per-unit value can be overridden from the environment, for example to size a run
 ifeq ($(RFT_BUILD),ratio)
