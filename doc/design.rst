@@ -1188,9 +1188,16 @@ Reduced configurations
 
 A unit that would pass about 40,000 cells is laid out at a smaller
 configuration, given as ``RFT_CFG_<unit>`` in ``syn/config.mk`` with its
-reason beside it. Only counts and depths shrink. Prices, quantities,
-sequences and tags keep their widths, so every kind of path of the full size
-is still in the unit. We size a configuration with the flow's synthesis step
+reason beside it. Only counts and depths shrink. Prices, quantities and
+sequences keep their widths, so every kind of path of the full size is still
+in the unit. The frame tag is the one width that shrinks, and only in
+``rft_book``. Its journal keeps an entry count and a verdict per line and tag
+value, 512 counters at 8-bit tags, so the layout takes 3-bit tags (seven per
+line, wrapping from 7 to 1). The counters, verdicts and reuse checks are the
+same logic at any width, and every unit takes the width from ``CFG``, so the
+whole block runs the top-level tests at that configuration.
+
+We size a configuration with the flow's synthesis step
 alone. Placement then adds one tie cell per reset flop (for the unused set
 pin), a buffer on every used port and the repair buffers, so the full-size
 ``rft_csr`` of the time it held the tables grew from 97,714 cells after
@@ -1224,17 +1231,17 @@ synthesis to 128,135 after placement.
      - 86,302 (measured with 16 spreads)
      - ``make pnr-place``
    * - ``rft_book``
-     - full size
-     - 122,477 with 64 instruments, 4 levels and a 64-entry journal
-     - ``make pnr-place``
+     - 16 instruments, 2 levels, a 32-entry journal, 3-bit tags
+     - 33,967 (42,182 with a 64-entry journal and 4-bit tags)
+     - ``make pnr``
    * - ``rft_recov``
      - full size
      - 69,615 with 64 instruments, 4 levels, journal 64, pool 256, window 64 and staging 32
      - ``make pnr-place``
 
 The counts of ``rft_arb`` and ``rft_dec`` were taken on the RTL after the
-tables moved into the units, and the others before. ``rft_dec``, ``rft_syst``,
-``rft_book`` and ``rft_recov`` have no configuration under the limit. Their rows and ladders are typed with
+tables moved into the units, and the others before. ``rft_dec``, ``rft_syst``
+and ``rft_recov`` have no configuration under the limit. Their rows and ladders are typed with
 ``RFT_LEVELS_MAX`` levels whatever ``CFG.levels`` is, so fewer levels or
 spreads leave most of the flops in place. A smaller depth can even add cells,
 because a RAM of 4,096 bits or less moves from the macros into flops. For

@@ -48,7 +48,7 @@ RFT_FLOP_BITS_rft_dec = 512
 # whole block of this configuration runs the top-level tests. Two levels keep the add that shifts
 # a level out, the delete that refills the last level and both neighbour compares of the integrity
 # check, as in rft_syst. RFT_FLOP_BITS puts every array over 256 bits on macros, which moves the
-# kept sequences (16 x 32 bits) off flops.
+# kept sequences (16 x 32 bits) off flops. The flow's synthesis gives 33,967 cells and 44 macros.
 RFT_CFG_rft_book = '{instruments:16,levels:2,spreads:8,channels:4,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:32,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:16,tag_width:3,seq_width:32}
 RFT_FLOP_BITS_rft_book = 256
 
