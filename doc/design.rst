@@ -1195,7 +1195,8 @@ in the unit. The frame tag is the one width that shrinks, and only in
 value, 512 counters at 8-bit tags, so the layout takes 3-bit tags (seven per
 line, wrapping from 7 to 1). The counters, verdicts and reuse checks are the
 same logic at any width, and every unit takes the width from ``CFG``, so the
-whole block runs the top-level tests at that configuration.
+whole block can be simulated at that configuration. The tests that pass and
+fail there are listed beside it in ``syn/config.mk``.
 
 We size a configuration with the flow's synthesis step
 alone. Placement then adds one tie cell per reset flop (for the unused set

@@ -6,7 +6,9 @@ RFT_BUILD ?= calendar
 # Reduced configurations
 # A unit past about 40,000 cells is laid out at a smaller configuration, because a larger
 # one does not fit the memory of the layout machine. Only counts and depths shrink. Prices,
-# quantities, sequences and tags keep their widths, so every kind of path stays in the unit.
+# quantities and sequences keep their widths, so every kind of path stays in the unit. Tags keep
+# theirs too except in rft_book, whose journal has a counter and a verdict per line and tag value,
+# so there the tag count is what shrinks (see below).
 
 # Two channels instead of four. The sequence state and the gap timer are one copy per channel
 # and the channel index keeps its two bits, so only the channel mux loses a level. The flow's
@@ -43,12 +45,21 @@ RFT_FLOP_BITS_rft_dec = 512
 # alone came to 44,514 of the unit's 95,669 cells at the reduced build's counts (yosys before
 # mapping). At 4-bit tags, two levels and a 64-entry journal the flow's synthesis still gave 42,182
 # cells, most of them in the chains of the replay scan (per journal entry and instrument), the
-# mirror decoders and the tag counters. The counters, verdicts, tag reuse and the wrap from 7 to 1
-# work the same at 3 bits, and every unit takes the tag width and the journal depth from CFG, so a
-# whole block of this configuration runs the top-level tests. Two levels keep the add that shifts
-# a level out, the delete that refills the last level and both neighbour compares of the integrity
-# check, as in rft_syst. RFT_FLOP_BITS puts every array over 256 bits on macros, which moves the
-# kept sequences (16 x 32 bits) off flops. The flow's synthesis gives 33,967 cells and 44 macros.
+# mirror decoders and the tag counters. Every kind of path stays: the top-of-book RAM and its write
+# enable, the SECDED encoders and decoders of every copy, the journal RAMs, walk and replay scan,
+# the tag counters, verdicts, reuse check and the wrap from 7 to 1, the update pipeline with its
+# forwarding and the holding registers of snapshot writes and replays. Two levels keep the add that
+# shifts a level out, the delete that refills the last level and both neighbour compares of the
+# integrity check, as in rft_syst. RFT_FLOP_BITS puts every array over 256 bits on macros, which
+# moves the kept sequences (16 x 32 bits) off flops. The flow's synthesis gives 33,967 cells and 44
+# macros, and 35,844 cells in the ratio build.
+#
+# Every unit takes the tag width and the journal depth from CFG. The whole block at this
+# configuration passes the top-level tests startup, bad_frame, gap_expiry, random (seeds 1 and 2),
+# bad_end_pair, rollback_tready, tag_reuse, snapshot_cases and stress in both builds. In the
+# calendar build book_ops (written for three levels or more), replay256 (256 buffered messages
+# against a 128-entry pool) and journal_full fail there, and fail the same way on the RTL without
+# the holding registers and the two room flags. journal_full fails in the ratio build too.
 RFT_CFG_rft_book = '{instruments:16,levels:2,spreads:8,channels:4,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:32,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:16,tag_width:3,seq_width:32}
 RFT_FLOP_BITS_rft_book = 256
 
