@@ -59,7 +59,9 @@ RFT_FLOP_BITS_rft_dec = 512
 # bad_end_pair, rollback_tready, tag_reuse, snapshot_cases and stress in both builds. In the
 # calendar build book_ops (written for three levels or more), replay256 (256 buffered messages
 # against a 128-entry pool) and journal_full fail there, and fail the same way on the RTL without
-# the holding registers and the two room flags. journal_full fails in the ratio build too.
+# the holding registers and the two room flags. journal_full fails in the ratio build too. It
+# fails with a 32-entry journal at 4-bit tags as well and passes with a 64-entry one at 3-bit tags,
+# so it is the journal depth, not the tag width, that the test does not take.
 RFT_CFG_rft_book = '{instruments:16,levels:2,spreads:8,channels:4,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:32,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:16,tag_width:3,seq_width:32}
 RFT_FLOP_BITS_rft_book = 256
 
