@@ -65,7 +65,12 @@ PY
 # of them), so it gets a wider ring
 margin=4
 [ "$unit" = rft_recov ] && margin=12
-side=$(python3 -c "import math; print(math.ceil(max($pins / 100, math.sqrt($area / 0.4)) + $margin))")
+# rft_book's RAMs of 16 rows sit on register-file macros of 32 (44 macros, 52 in the ratio
+# build), and at 40 % the macro placer found no place for them and the cells inside the macro
+# ring (MPL-0040), so its die is sized for 25 %
+utilization=0.4
+[ "$unit" = rft_book ] && utilization=0.25
+side=$(python3 -c "import math; print(math.ceil(max($pins / 100, math.sqrt($area / $utilization)) + $margin))")
 echo "$unit: $pins pins, $area um2 after synthesis, die $side um square" | tee "$work/die.txt"
 
 # shellcheck disable=SC2086
