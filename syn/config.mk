@@ -170,7 +170,7 @@ RFT_HOLD_BUFFERS_rft_csr = 50
 RFT_HOLD_BUFFERS_rft_syst = 50
 RFT_HOLD_BUFFERS_rft_dec = 100
 RFT_HOLD_BUFFERS_rft_recov = 50
-RFT_HOLD_BUFFERS_rft_book = 50
+RFT_HOLD_BUFFERS_rft_book = 100
 RFT_HOLD_BUFFERS ?= $(RFT_HOLD_BUFFERS_$(RFT_UNIT))
 
 # rft_dec writes the array tail from its input ports straight into the ladder RAM macros, about
@@ -181,6 +181,13 @@ RFT_HOLD_BUFFERS ?= $(RFT_HOLD_BUFFERS_$(RFT_UNIT))
 # platform keeps every xp67 cell out to ease congestion, so the hold cells are let in for the
 # timing repair only and every other step keeps the platform's list. No check or margin changes.
 RFT_HOLD_CELLS_rft_dec = HB*xp67_ASAP7_75t_*
+
+# rft_book registers about 1,300 input bits straight into flops (the classified message, the
+# snapshot rows, the replay and the frame events), and with the clock tree of its 189 um die
+# each needs about 450 ps of hold delay at WC. Its clock tree step with BUFx2 alone stopped at
+# -451 ps (RSZ-0066) after inserting 29 hold buffers, so it takes the same hold cells and an
+# allowance of its own size as rft_dec.
+RFT_HOLD_CELLS_rft_book = HB*xp67_ASAP7_75t_*
 ifneq ($(strip $(RFT_HOLD_BUFFERS)),)
 export RFT_HOLD_BUFFER_PERCENT = $(RFT_HOLD_BUFFERS)
 export RFT_HOLD_CELLS = $(RFT_HOLD_CELLS_$(RFT_UNIT))
