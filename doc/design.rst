@@ -1151,6 +1151,14 @@ routability-driven passes, because with these pin counts those passes alone
 took longer than the run budget. The fanout and timing repair after
 placement are the stock steps.
 
+``rft_book`` is the exception in die size. Its RAMs have 16 rows in the
+layout configuration but sit on register-file macros of 32, so its 44 macros
+(52 in the ratio build) and their halos did not fit beside the cells inside
+the macro ring of a die sized for 40 % (MPL-0040), and its die is sized for
+25 %. It also registers about 1,300 input bits straight into flops, each of
+which needs about 450 ps of hold delay behind the clock tree of that die, so
+its hold repair uses the library's hold cells as ``rft_dec`` does.
+
 RAMs
 ~~~~
 
