@@ -545,11 +545,13 @@ both are high.
      - entries resubmitted by the forward walk of a rollback, with the
        highest priority. An entry is taken in every cycle in which ``cls`` is
        free (not ``cls_valid`` or ``cls_ready``).
-   * - ``journal_room``
-     - low when the journal has no entry left behind the one on ``cls``. An
-       apply or shadow from a line or a window then stays in place and kills
-       the oldest journal frame, and it is classified again after the
-       rollback that the kill starts
+   * - ``journal_free``, ``journal_spare``
+     - from ``rft_book``: at least one and at least two journal entries are
+       free. ``rft_arb`` takes ``journal_spare`` while ``cls`` holds an entry
+       and ``journal_free`` otherwise, as the room for a message behind the
+       one on ``cls``. Without room, an apply or shadow from a line or a
+       window stays in place and kills the oldest journal frame, and it is
+       classified again after the rollback that the kill starts
    * - ``kill_valid``, ``kill_full``, ``kill_line``, ``kill_tag``
      - the frame that owns the oldest journal entry is treated as bad,
        because a message found no room (``kill_full``) or a held tag is
@@ -949,6 +951,17 @@ Each walks the instrument's pool list and then follows the instrument's
 chain in the journal, as described below. In the book a snapshot write takes a free slot ahead of a
 replay, so that a long replay never holds decisions back.
 
+``snap_write_ready`` and ``replay_ready`` come from flops in ``rft_book``,
+because a path from ``cls`` to them would cross the unit without a flop. The
+book takes a snapshot write whenever no rollback runs, no other snapshot
+write is on its way and its holding register is free, and a replay whenever
+no rollback runs and its own holding register is free. A transfer that meets
+a live apply in its cycle (or, for a replay, a snapshot write) waits in the
+register and enters the pipeline in the next slot that is left, ahead of
+anything newer from the same port. The order in which the pipeline sees
+applies, snapshot writes and replays is therefore the same as if the ready
+had waited for the slot, and only ``rft_recov`` sees the handshake earlier.
+
 A snapshot that finds its channel not started is a start, and we only ask
 for it. ``rft_recov`` decides from the registered started bit, so the
 channel's first good frame can start it in ``rft_arb_channels`` in the very
@@ -1152,6 +1165,14 @@ routability-driven passes, because with these pin counts those passes alone
 took longer than the run budget. The fanout and timing repair after
 placement are the stock steps.
 
+``rft_book`` is the exception in die size. Its RAMs have 16 rows in the
+layout configuration but sit on register-file macros of 32, so its 44 macros
+(52 in the ratio build) and their halos did not fit beside the cells inside
+the macro ring of a die sized for 40 % (MPL-0040), and its die is sized for
+25 %. It also registers about 1,300 input bits straight into flops, each of
+which needs about 450 ps of hold delay behind the clock tree of that die, so
+its hold repair uses the library's hold cells as ``rft_dec`` does.
+
 RAMs
 ~~~~
 
@@ -1189,9 +1210,17 @@ Reduced configurations
 
 A unit that would pass about 40,000 cells is laid out at a smaller
 configuration, given as ``RFT_CFG_<unit>`` in ``syn/config.mk`` with its
-reason beside it. Only counts and depths shrink. Prices, quantities,
-sequences and tags keep their widths, so every kind of path of the full size
-is still in the unit. We size a configuration with the flow's synthesis step
+reason beside it. Only counts and depths shrink. Prices, quantities and
+sequences keep their widths, so every kind of path of the full size is still
+in the unit. The frame tag is the one width that shrinks, and only in
+``rft_book``. Its journal keeps an entry count and a verdict per line and tag
+value, 512 counters at 8-bit tags, so the layout takes 3-bit tags (seven per
+line, wrapping from 7 to 1). The counters, verdicts and reuse checks are the
+same logic at any width, and every unit takes the width from ``CFG``, so the
+whole block can be simulated at that configuration. The tests that pass and
+fail there are listed beside it in ``syn/config.mk``.
+
+We size a configuration with the flow's synthesis step
 alone. Placement then adds one tie cell per reset flop (for the unused set
 pin), a buffer on every used port and the repair buffers, so the full-size
 ``rft_csr`` of the time it held the tables grew from 97,714 cells after
@@ -1225,17 +1254,17 @@ synthesis to 128,135 after placement.
      - 86,302 (measured with 16 spreads)
      - ``make pnr-place``
    * - ``rft_book``
-     - full size
-     - 122,477 with 64 instruments, 4 levels and a 64-entry journal
-     - ``make pnr-place``
+     - 16 instruments, 2 levels, a 32-entry journal, 3-bit tags
+     - 33,967 (42,182 with a 64-entry journal and 4-bit tags)
+     - ``make pnr``
    * - ``rft_recov``
      - full size
      - 69,615 with 64 instruments, 4 levels, journal 64, pool 256, window 64 and staging 32
      - ``make pnr-place``
 
 The counts of ``rft_arb`` and ``rft_dec`` were taken on the RTL after the
-tables moved into the units, and the others before. ``rft_dec``, ``rft_syst``,
-``rft_book`` and ``rft_recov`` have no configuration under the limit. Their rows and ladders are typed with
+tables moved into the units, and the others before. ``rft_dec``, ``rft_syst``
+and ``rft_recov`` have no configuration under the limit. Their rows and ladders are typed with
 ``RFT_LEVELS_MAX`` levels whatever ``CFG.levels`` is, so fewer levels or
 spreads leave most of the flops in place. A smaller depth can even add cells,
 because a RAM of 4,096 bits or less moves from the macros into flops. For

@@ -6,7 +6,9 @@ RFT_BUILD ?= calendar
 # Reduced configurations
 # A unit past about 40,000 cells is laid out at a smaller configuration, because a larger
 # one does not fit the memory of the layout machine. Only counts and depths shrink. Prices,
-# quantities, sequences and tags keep their widths, so every kind of path stays in the unit.
+# quantities and sequences keep their widths, so every kind of path stays in the unit. Tags keep
+# theirs too except in rft_book, whose journal has a counter and a verdict per line and tag value,
+# so there the tag count is what shrinks (see below).
 
 # Two channels instead of four. The sequence state and the gap timer are one copy per channel
 # and the channel index keeps its two bits, so only the channel mux loses a level. The flow's
@@ -38,12 +40,30 @@ RFT_FLOP_BITS_rft_recov = 512
 RFT_CFG_rft_dec = '{instruments:16,levels:4,spreads:4,channels:4,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:64,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:8,tag_width:8,seq_width:32}
 RFT_FLOP_BITS_rft_dec = 512
 
-# rft_book at the counts of the reduced build is still more than twice the limit, and less than
-# half of its full-size count, so the unit stops after synthesis. The largest part is the journal's entry count per line and tag, 512 counters whose
-# number the 8-bit frame tags fix, and most of the rest are the SECDED decoders of the master and
-# the mirror copies, one per level and side.
-RFT_CFG_rft_book = '{instruments:16,levels:4,spreads:8,channels:4,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:64,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:16,tag_width:8,seq_width:32}
-RFT_FLOP_BITS_rft_book = 512
+# rft_book at the reduced build's instrument count with two levels, a 32-entry journal and 3-bit
+# frame tags. The journal counts its entries per line and tag, and at 8-bit tags these 512 counters
+# alone came to 44,514 of the unit's 95,669 cells at the reduced build's counts (yosys before
+# mapping). At 4-bit tags, two levels and a 64-entry journal the flow's synthesis still gave 42,182
+# cells, most of them in the chains of the replay scan (per journal entry and instrument), the
+# mirror decoders and the tag counters. Every kind of path stays: the top-of-book RAM and its write
+# enable, the SECDED encoders and decoders of every copy, the journal RAMs, walk and replay scan,
+# the tag counters, verdicts, reuse check and the wrap from 7 to 1, the update pipeline with its
+# forwarding and the holding registers of snapshot writes and replays. Two levels keep the add that
+# shifts a level out, the delete that refills the last level and both neighbour compares of the
+# integrity check, as in rft_syst. RFT_FLOP_BITS puts every array over 256 bits on macros, which
+# moves the kept sequences (16 x 32 bits) off flops. The flow's synthesis gives 33,967 cells and 44
+# macros, and 35,844 cells in the ratio build.
+#
+# Every unit takes the tag width and the journal depth from CFG. The whole block at this
+# configuration passes the top-level tests startup, bad_frame, gap_expiry, random (seeds 1 and 2),
+# bad_end_pair, rollback_tready, tag_reuse, snapshot_cases and stress in both builds. In the
+# calendar build book_ops (written for three levels or more), replay256 (256 buffered messages
+# against a 128-entry pool) and journal_full fail there, and fail the same way on the RTL without
+# the holding registers and the two room flags. journal_full fails in the ratio build too. It
+# fails with a 32-entry journal at 4-bit tags as well and passes with a 64-entry one at 3-bit tags,
+# so it is the journal depth, not the tag width, that the test does not take.
+RFT_CFG_rft_book = '{instruments:16,levels:2,spreads:8,channels:4,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:32,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:16,tag_width:3,seq_width:32}
+RFT_FLOP_BITS_rft_book = 256
 
 # Ratio build (RFT_BUILD=ratio)
 # A unit takes the calendar configuration unless its CFG is set, so every unit of the ratio build
@@ -64,9 +84,9 @@ RFT_CFG_ratio_rft_syst = '{instruments:8,levels:2,spreads:2,channels:2,legs:3,ra
 # macros, against 99,616 cells at full size.
 RFT_CFG_ratio_rft_dec = '{instruments:16,levels:4,spreads:4,channels:4,legs:3,ratio_build:1'b1,book_copies:5,journal_depth:64,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:8,tag_width:8,seq_width:32}
 
-# rft_book at the counts of the reduced build, where the ratio build adds the fifth copy, the
-# mirror of the third leg. It stops after synthesis as the calendar one does.
-RFT_CFG_ratio_rft_book = '{instruments:16,levels:4,spreads:8,channels:4,legs:3,ratio_build:1'b1,book_copies:5,journal_depth:64,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:16,tag_width:8,seq_width:32}
+# rft_book at the calendar unit's counts, where the ratio build adds the fifth copy, the mirror of
+# the third leg.
+RFT_CFG_ratio_rft_book = '{instruments:16,levels:2,spreads:8,channels:4,legs:3,ratio_build:1'b1,book_copies:5,journal_depth:32,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:16,tag_width:3,seq_width:32}
 
 # The per-unit value can be overridden from the environment, for example to size a run
 ifeq ($(RFT_BUILD),ratio)
@@ -160,6 +180,7 @@ RFT_HOLD_BUFFERS_rft_csr = 50
 RFT_HOLD_BUFFERS_rft_syst = 50
 RFT_HOLD_BUFFERS_rft_dec = 100
 RFT_HOLD_BUFFERS_rft_recov = 100
+RFT_HOLD_BUFFERS_rft_book = 100
 RFT_HOLD_BUFFERS ?= $(RFT_HOLD_BUFFERS_$(RFT_UNIT))
 
 # rft_dec writes the array tail from its input ports straight into the ladder RAM macros, about
@@ -189,6 +210,13 @@ RFT_REGISTER_CHAIN_rft_arb = BUFx2_ASAP7_75t_R HB4xp67_ASAP7_75t_R 70 35
 # allowance as rft_arb.
 RFT_HOLD_CELLS_rft_recov = HB*xp67_ASAP7_75t_*
 RFT_REGISTER_CHAIN_rft_recov = BUFx2_ASAP7_75t_R HB4xp67_ASAP7_75t_R 70 35
+
+# rft_book registers about 1,300 input bits straight into flops (the classified message, the
+# snapshot rows, the replay and the frame events), and with the clock tree of its 189 um die
+# each needs about 450 ps of hold delay at WC. Its clock tree step with BUFx2 alone stopped at
+# -451 ps (RSZ-0066) after inserting 29 hold buffers, so it takes the same hold cells and an
+# allowance of its own size as rft_dec.
+RFT_HOLD_CELLS_rft_book = HB*xp67_ASAP7_75t_*
 ifneq ($(strip $(RFT_HOLD_BUFFERS)),)
 export RFT_HOLD_BUFFER_PERCENT = $(RFT_HOLD_BUFFERS)
 export RFT_HOLD_CELLS = $(RFT_HOLD_CELLS_$(RFT_UNIT))
