@@ -3,6 +3,9 @@
 // quantities, the price sum and every remainder in parallel. Stage 2 advances
 // every input whose front is used up. A cell only carries the levels that
 // the remaining cells can still reach, so cell k holds LEVELS - k of them.
+// The first cell registers the input ladders and runs both of its stages in
+// the next cycle, so every output keeps the timing of a cell that registers
+// after stage 1.
 module rft_syst_walk
   import rft_pkg::*;
 #(
@@ -55,12 +58,23 @@ module rft_syst_walk
     logic signed       [RFT_IPRICE_W-1:0]                             price;
     logic                                                             emit;
     rft_ladder_level_t                                                level;
-    rft_ladder_level_t                                                level_q;
+    rft_ladder_level_t                                                stage_level;
 
+    // The inputs come from ports of the unit in the calendar build. Registering them before
+    // the compare leaves no path from a port through logic, so hold buffers on those inputs
+    // cost no setup slack.
     if (k == 0) begin : g_entry
-      assign front     = ladders;
+      logic [INPUTS-1:0][LEVELS-1:0][LEVEL_W-1:0] ladders_q;
+      logic [INPUTS-1:0]                          active_q;
+
+      always_ff @(posedge clk) begin
+        ladders_q <= ladders;
+        active_q  <= active;
+      end
+
+      assign front     = ladders_q;
       assign done_in   = 1'b0;
-      assign active_in = active;
+      assign active_in = active_q;
     end else begin : g_link
       for (genvar i = 0; i < INPUTS; i++) begin : g_input
         assign front[i] = carry[i][carry_offset(k-1)+:DEPTH];
@@ -108,39 +122,56 @@ module rft_syst_walk
       level = emit ? '{price: price, quantity: min_quantity} : '0;
     end
 
-    always_ff @(posedge clk) level_q <= level;
-    assign step_level[k] = level_q;
+    // Stage 1 results, in the same cycle in the first cell
+    if (k == 0) begin : g_level_now
+      assign stage_level = level;
+    end else begin : g_level_q
+      always_ff @(posedge clk) stage_level <= level;
+    end
+    assign step_level[k] = stage_level;
 
     // Emitted levels so far
     if (k == 0) begin : g_first_emit
       rft_ladder_level_t emitted_q;
-      always_ff @(posedge clk) emitted_q <= level_q;
+      always_ff @(posedge clk) emitted_q <= stage_level;
       assign emitted[0] = emitted_q;
     end else begin : g_emit
       rft_ladder_level_t [k-1:0] before_q;
       rft_ladder_level_t [  k:0] emitted_q;
       always_ff @(posedge clk) begin
         before_q  <= emitted[emitted_offset(k-1)+:k];
-        emitted_q <= {level_q, before_q};
+        emitted_q <= {stage_level, before_q};
       end
       assign emitted[emitted_offset(k)+:k+1] = emitted_q;
     end
 
     // Advance every input at the minimum
     if (k < LEVELS - 1) begin : g_advance
-      logic [INPUTS-1:0][DEPTH-1:0][LEVEL_W-1:0] rest_q;
-      logic [INPUTS-1:0]                         advance_q;
-      logic                                      done_q;
-      logic [INPUTS-1:0]                         active_q;
+      logic [INPUTS-1:0][DEPTH-1:0][LEVEL_W-1:0] rest;
+      logic [INPUTS-1:0][DEPTH-1:0][LEVEL_W-1:0] stage_rest;
+      logic [INPUTS-1:0]                         stage_advance;
+      logic                                      stage_done;
+      logic [INPUTS-1:0]                         stage_active;
 
-      always_ff @(posedge clk) begin
+      always_comb begin
         for (int unsigned i = 0; i < INPUTS; i++) begin
-          rest_q[i] <= front[i];
-          rest_q[i][0][RFT_QTY_W-1:0] <= remainder[i];
+          rest[i] = front[i];
+          rest[i][0][RFT_QTY_W-1:0] = remainder[i];
         end
-        advance_q <= at_min;
-        done_q <= !emit;
-        active_q <= active_in;
+      end
+
+      if (k == 0) begin : g_stage_now
+        assign stage_rest    = rest;
+        assign stage_advance = at_min;
+        assign stage_done    = !emit;
+        assign stage_active  = active_in;
+      end else begin : g_stage_q
+        always_ff @(posedge clk) begin
+          stage_rest    <= rest;
+          stage_advance <= at_min;
+          stage_done    <= !emit;
+          stage_active  <= active_in;
+        end
       end
 
       logic [INPUTS-1:0][DEPTH-2:0][LEVEL_W-1:0] next_q;
@@ -150,11 +181,11 @@ module rft_syst_walk
       always_ff @(posedge clk) begin
         for (int unsigned i = 0; i < INPUTS; i++) begin
           for (int unsigned l = 0; l + 1 < DEPTH; l++) begin
-            next_q[i][l] <= advance_q[i] ? rest_q[i][l+1] : rest_q[i][l];
+            next_q[i][l] <= stage_advance[i] ? stage_rest[i][l+1] : stage_rest[i][l];
           end
         end
-        next_done_q   <= done_q;
-        next_active_q <= active_q;
+        next_done_q   <= stage_done;
+        next_active_q <= stage_active;
       end
 
       for (genvar i = 0; i < INPUTS; i++) begin : g_carry
