@@ -15,7 +15,7 @@ module rft_syst_norm
     input rft_level_t [     LEVELS-1:0] side,
     input logic       [RFT_RATIO_W-1:0] ratio,
 
-    // Two cycles later
+    // Two cycles later, the ladder from the flops of the second stage
     output logic [     LEVELS-1:0][LEVEL_W-1:0] ladder,
     output logic [RFT_PRICE_W-1:0]              front_price
 );
@@ -46,38 +46,49 @@ module rft_syst_norm
     return {remainder, quotient};
   endfunction
 
-  logic [            2:0]                   magnitude;
-  logic                                     negative;
-  logic                                     used;
-  logic [     LEVELS-1:0]                   keep;
-  logic [     LEVELS-1:0][  POSITION_W-1:0] position;
-  logic [     LEVELS-1:0][RFT_IPRICE_W-1:0] scaled;
-  logic [     LEVELS-1:0][   RFT_QTY_W-1:0] shifted;
-  logic [     LEVELS-1:0][      HALF_W+1:0] upper;
-  logic [RFT_PRICE_W-1:0]                   front;
+  logic       [            2:0]                   magnitude;
+  logic                                           negative;
+  logic                                           used;
+  logic       [     LEVELS-1:0]                   keep;
+  logic       [     LEVELS-1:0][  POSITION_W-1:0] position;
+  logic       [     LEVELS-1:0][RFT_IPRICE_W-1:0] scaled;
+  logic       [     LEVELS-1:0][   RFT_QTY_W-1:0] shifted;
+  logic       [     LEVELS-1:0][      HALF_W+1:0] upper;
+  logic       [RFT_PRICE_W-1:0]                   front;
+
+  // The side comes from the mirror ports. It is registered before the first stage, so that
+  // no path runs from a port through the multiply and the division, and the ladder leaves
+  // the second stage without a flop of its own to keep the latency.
+  rft_level_t [     LEVELS-1:0]                   side_q;
+  logic       [RFT_RATIO_W-1:0]                   ratio_q;
+
+  always_ff @(posedge clk) begin
+    side_q  <= side;
+    ratio_q <= ratio;
+  end
 
   // Scale, keep flags and upper half of the division
   always_comb begin
-    negative = ratio[RFT_RATIO_W-1];
-    magnitude = negative ? 3'(-$signed(ratio)) : ratio;
-    used = (ratio != '0);
+    negative = ratio_q[RFT_RATIO_W-1];
+    magnitude = negative ? 3'(-$signed(ratio_q)) : ratio_q;
+    used = (ratio_q != '0);
 
     for (int unsigned l = 0; l < LEVELS; l++) begin
-      keep[l] = used && (side[l].quantity != '0) && (side[l].quantity >= RFT_QTY_W'(magnitude));
+      keep[l] = used && (side_q[l].quantity != '0) && (side_q[l].quantity >= RFT_QTY_W'(magnitude));
       case (magnitude)
-        3'd2: scaled[l] = RFT_IPRICE_W'($signed(side[l].price)) <<< 1;
+        3'd2: scaled[l] = RFT_IPRICE_W'($signed(side_q[l].price)) <<< 1;
         3'd3:
-        scaled[l] = RFT_IPRICE_W'($signed(side[l].price)) +
-            (RFT_IPRICE_W'($signed(side[l].price)) <<< 1);
-        3'd4: scaled[l] = RFT_IPRICE_W'($signed(side[l].price)) <<< 2;
-        default: scaled[l] = RFT_IPRICE_W'($signed(side[l].price));
+        scaled[l] = RFT_IPRICE_W'($signed(side_q[l].price)) +
+            (RFT_IPRICE_W'($signed(side_q[l].price)) <<< 1);
+        3'd4: scaled[l] = RFT_IPRICE_W'($signed(side_q[l].price)) <<< 2;
+        default: scaled[l] = RFT_IPRICE_W'($signed(side_q[l].price));
       endcase
       case (magnitude)
-        3'd2: shifted[l] = side[l].quantity >> 1;
-        3'd4: shifted[l] = side[l].quantity >> 2;
-        default: shifted[l] = side[l].quantity;
+        3'd2: shifted[l] = side_q[l].quantity >> 1;
+        3'd4: shifted[l] = side_q[l].quantity >> 2;
+        default: shifted[l] = side_q[l].quantity;
       endcase
-      upper[l] = divide_by_three(2'd0, side[l].quantity[RFT_QTY_W-1:HALF_W]);
+      upper[l] = divide_by_three(2'd0, side_q[l].quantity[RFT_QTY_W-1:HALF_W]);
     end
 
     for (int unsigned l = 0; l < LEVELS; l++) begin
@@ -87,7 +98,7 @@ module rft_syst_norm
 
     front = '0;
     for (int i = LEVELS - 1; i >= 0; i--) begin
-      if (keep[i]) front = side[i].price;
+      if (keep[i]) front = side_q[i].price;
     end
   end
 
@@ -134,9 +145,7 @@ module rft_syst_norm
     end
   end
 
-  always_ff @(posedge clk) begin
-    ladder <= squeezed;
-    front_price <= front_q;
-  end
+  assign ladder = squeezed;
+  assign front_price = front_q;
 
 endmodule
