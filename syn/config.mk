@@ -148,11 +148,19 @@ export PLACE_DENSITY ?= $(or $(strip $(RFT_PLACE_DENSITY)),0.60)
 # only, every check stays as it was.
 RFT_HOLD_BUFFERS_rft_csr = 50
 RFT_HOLD_BUFFERS_rft_syst = 50
-RFT_HOLD_BUFFERS_rft_dec = 50
+RFT_HOLD_BUFFERS_rft_dec = 100
 RFT_HOLD_BUFFERS_rft_recov = 50
 RFT_HOLD_BUFFERS ?= $(RFT_HOLD_BUFFERS_$(RFT_UNIT))
+
+# rft_dec writes the array tail from its input ports straight into the ladder RAM macros, about
+# 2,300 data bits in the calendar build and 1,250 in the ratio build, and each bit needs the
+# whole hold delay in a chain of its own, some 300 ps. Its hold repair therefore uses the
+# library's hold buffers, which give about 2.5 times the delay of a BUFx2 for their area
+# (HB4xp67, about 37 ps in the BC corner), and its allowance is the size of the unit.
+RFT_HOLD_CELLS_rft_dec = HB*xp67_ASAP7_75t_*
 ifneq ($(strip $(RFT_HOLD_BUFFERS)),)
 export RFT_HOLD_BUFFER_PERCENT = $(RFT_HOLD_BUFFERS)
+export RFT_HOLD_CELLS = $(RFT_HOLD_CELLS_$(RFT_UNIT))
 export PRE_CTS_TCL = $(RFT_ROOT)/syn/rft_hold_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(RFT_ROOT)/syn/rft_hold_buffers.tcl
 endif
