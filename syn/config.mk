@@ -156,7 +156,9 @@ RFT_HOLD_BUFFERS ?= $(RFT_HOLD_BUFFERS_$(RFT_UNIT))
 # 2,300 data bits in the calendar build and 1,250 in the ratio build, and each bit needs the
 # whole hold delay in a chain of its own, some 300 ps. Its hold repair therefore uses the
 # library's hold buffers, which give about 2.5 times the delay of a BUFx2 for their area
-# (HB4xp67, about 37 ps in the BC corner), and its allowance is the size of the unit.
+# (HB4xp67, about 37 ps in the BC corner), and its allowance is the size of the unit. The
+# platform keeps every xp67 cell out to ease congestion, so the hold cells are let in for the
+# timing repair only and every other step keeps the platform's list. No check or margin changes.
 RFT_HOLD_CELLS_rft_dec = HB*xp67_ASAP7_75t_*
 ifneq ($(strip $(RFT_HOLD_BUFFERS)),)
 export RFT_HOLD_BUFFER_PERCENT = $(RFT_HOLD_BUFFERS)
