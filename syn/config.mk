@@ -167,6 +167,10 @@ export PRE_CTS_TCL = $(RFT_ROOT)/syn/rft_hold_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(RFT_ROOT)/syn/rft_hold_buffers.tcl
 endif
 
+# rft_syst takes the hold cells for the same reason. Its mirror rows go straight into flops, and
+# its ports carry about 1,200 input bits in the calendar build and 1,470 in the ratio build.
+RFT_HOLD_CELLS_rft_syst = HB*xp67_ASAP7_75t_*
+
 # Pins on two layers each way, 1 track apart, with the clock pin placed first on its own
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
