@@ -16,7 +16,7 @@ RFT_CFG_rft_arb = '{instruments:256,levels:10,spreads:64,channels:2,legs:2,ratio
 # rft_syst at the counts of the reduced build with two levels instead of four. The ladder state
 # passed from cell to cell grows with the square of the levels, and at four levels the unit still
 # gives 71,637 cells, 27,903 of them flops. Two levels keep the head cell, a cell behind it, the
-# merge and every walk. The flow's synthesis gives 28,752 cells and no macros, against 338,416
+# merge and every walk. The flow's synthesis gives 28,443 cells and no macros, against 338,416
 # cells at full size.
 RFT_CFG_rft_syst = '{instruments:16,levels:2,spreads:8,channels:4,legs:2,ratio_build:1'b0,book_copies:4,journal_depth:64,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:16,tag_width:8,seq_width:32}
 
@@ -51,14 +51,16 @@ RFT_FLOP_BITS_rft_book = 512
 # rft_arb and rft_recov use no field in which the two builds differ, so only rft_syst, rft_dec,
 # rft_book and rft_csr are laid out again.
 
-# rft_syst with 8 instruments, 2 levels, 2 spreads and 2 channels. The six normalisers, the
-# three-leg walks and the merges come to about 34,000 cells at two levels whatever the counts.
-# At the calendar unit's counts the unit gives 44,598 cells, 40,910 with 2 spreads and 40,119 with
-# 2 spreads and 2 channels, so only the spread table, the scheduler and the instrument copy
-# shrink. With two spreads and two channels the scheduler still has its round-robin pick and an
-# event mask per channel. The flow's synthesis gives 39,216 cells and no macros, against 312,914
+# rft_syst with 8 instruments, 2 levels, 2 spreads, 2 channels and a 32-entry journal. The six
+# normalisers, the three-leg walks and the merges come to about 34,000 cells at two levels
+# whatever the counts. At the calendar unit's counts the unit gave 44,598 cells, 40,910 with 2
+# spreads and 40,119 with 2 spreads and 2 channels, so only the spread table, the scheduler and
+# the instrument copy shrink. With two spreads and two channels the scheduler still has its
+# round-robin pick and an event mask per channel. The journal depth sets only the scheduler's
+# record of each channel's event state, one bit per journal entry. With 64 entries the flow's
+# synthesis gives 40,031 cells, and with 32 it gives 39,377 cells and no macros, against 312,914
 # cells at full size.
-RFT_CFG_ratio_rft_syst = '{instruments:8,levels:2,spreads:2,channels:2,legs:3,ratio_build:1'b1,book_copies:5,journal_depth:64,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:16,tag_width:8,seq_width:32}
+RFT_CFG_ratio_rft_syst = '{instruments:8,levels:2,spreads:2,channels:2,legs:3,ratio_build:1'b1,book_copies:5,journal_depth:32,pool_depth:128,window_depth:32,staging_depth:16,line_queue_depth:64,decision_queue_depth:16,tag_width:8,seq_width:32}
 
 # rft_dec at the counts of the calendar unit. The flow's synthesis gives 22,229 cells and 29
 # macros, against 99,616 cells at full size.
