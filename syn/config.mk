@@ -55,8 +55,9 @@ RFT_FLOP_BITS_rft_dec = 512
 # macros, and 35,844 cells in the ratio build.
 #
 # Every unit takes the tag width and the journal depth from CFG. The whole block at this
-# configuration passes the top-level tests startup, bad_frame, gap_expiry, random (seeds 1 and 2),
-# bad_end_pair, rollback_tready, tag_reuse, snapshot_cases and stress in both builds. In the
+# configuration, built by hand with RFT_TB_CFG and not by make test, passed the top-level tests
+# startup, bad_frame, gap_expiry, random (seeds 1 and 2), bad_end_pair, rollback_tready,
+# tag_reuse, snapshot_cases and stress in both builds. In the
 # calendar build book_ops (written for three levels or more), replay256 (256 buffered messages
 # against a 128-entry pool) and journal_full fail there, and fail the same way on the RTL without
 # the holding registers and the two room flags. journal_full fails in the ratio build too. It

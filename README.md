@@ -284,59 +284,46 @@ on the path.
 
 | unit | build | commit | cells | worst slack (ps) | worst boundary path | boundary slack (ps) | peak memory (MB) | time (s) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| rft_rx (lines A and B) | both | ab5de81 | 8,542 | -1,055.9 | `table_req[40]` to a flop | -885.6 | 233 | 25 |
-| rft_rx (snapshot line) | both | ab5de81 | 8,314 | -1,098.9 | `table_req[40]` to a flop | -950.3 | 232 | 24 |
-| rft_arb | both | 688f990 | 30,320 | -1,090.9 | `b_end[10]` to a flop | -1,090.9 | 350 | 47 |
-| rft_book | calendar | aca9e20 | 211,837 | -72,961.6 | a flop to `replay_ready` | -8,380.0 | 1,549 | 987 |
+| rft_rx (lines A and B) | both | 8b7821c | 8,401 | -1,688.1 | `table_req[40]` to a flop | -947.5 | 233 | 36 |
+| rft_rx (snapshot line) | both | 8b7821c | 8,352 | -1,733.3 | `table_req[40]` to a flop | -906.7 | 232 | 28 |
+| rft_arb | both | 8b7821c | 30,597 | -1,082.1 | `a_end_valid` to a flop | -1,082.1 | 350 | 102 |
+| rft_book | calendar | 8b7821c | 211,304 | -72,986.8 | `scan_instrument[3]` to a flop | -5,168.5 | 1,511 | 1,491 |
 | rft_book | ratio | aca9e20 | 222,641 | -91,319.2 | `cls_valid` to a flop | -8,931.3 | 1,622 | 759 |
-| rft_recov | both | 688f990 | 90,963 | -7,019.2 | `channel_state[131]` to a window RAM macro | -7,019.2 | 694 | 409 |
-| rft_syst | calendar | 688f990 | 353,783 | -1,761.1 | `table_req[40]` to a flop | -1,761.1 | 1,799 | 370 |
+| rft_recov | both | 8b7821c | 92,815 | -4,950.1 | `pool_push_valid` to a flop | -4,950.1 | 700 | 1,101 |
+| rft_syst | calendar | 8b7821c | 352,405 | -17,188.5 | `table_req[40]` to a flop | -1,718.9 | 1,793 | 995 |
 | rft_syst | ratio | 688f990 | 332,657 | -1,867.5 | `cls_valid` to a flop | -1,867.5 | 1,803 | 655 |
-| rft_dec | calendar | 84b6779 | 98,262 | -56,814.4 | `tail[5683]` to a flop | -56,814.4 | not recorded | not recorded |
+| rft_dec | calendar | 8b7821c | 98,225 | -58,950.6 | `tail[5683]` to a flop | -58,950.6 | 785 | 371 |
 | rft_dec | ratio | 5d9169a | 99,616 | -30,359.7 | `tail[5683]` to a flop | -30,359.7 | 779 | 348 |
-| rft_csr | calendar | 688f990 | 10,084 | -1,042.8 | `s_axil_awaddr[15]` to a flop | +387.6 | 246 | 12 |
+| rft_csr | calendar | 8b7821c | 10,084 | -1,042.8 | `s_axil_awaddr[15]` to a flop | +387.6 | 246 | 21 |
 | rft_csr | ratio | 688f990 | 10,070 | -808.2 | `s_axil_awaddr[15]` to a flop | +383.8 | 246 | 17 |
-| rft_top, whole block | calendar | ab5de81 | 797,590 | -57,618.4 | `ladder_rsp_ready` to a flop of `rft_dec` | -286.1 | 5,038 | 1,289 |
+| rft_top, whole block | calendar | 8b7821c | 820,882 | -72,986.8 | `ladder_rsp_ready` to a flop of `rft_dec` | -350.6 | 5,136 | 1,082 |
 | rft_top, whole block | ratio | 4be8f3e | 784,039 | -61,667.4 | `ladder_rsp_ready` to a flop of `rft_dec` | -286.2 | 5,045 | 1,210 |
 
-The rows of aca9e20 and 688f990 have the current RTL of their units. The
-rows of older commits are units whose RTL has not changed since, except
-`rft_rx`, whose rows predate the reset of the IPv4 header sum (commit
-edb8308). The rows of 688f990 ran two at a time beside layouts and tests,
-and the two `rft_book` rows of aca9e20 side by side beside tests. In the
-ratio build the worst path from `cls_valid` is 446.4 ps worse than on
-688f990, and the calendar build's worst paths moved by less than 30 ps. That path
-ends at a flop of the kept-entry stage of `rft_book_update`, and as far as
-the net names show it does not pass through the speculative tag logic that
-aca9e20 changed. Why it moved has not been traced. Flop names do not survive synthesis, so a path that ends at a flop
-names only its start.
+The rows of 8b7821c come from one `make synth` on that commit's RTL, run
+beside layouts and tests. The ratio rows of older commits were not run again
+on the current RTL, because that `make synth` had not reached them when the
+figures here were written. Of those units, the ratio `rft_book` and
+`rft_syst` have changed since their rows, and `rft_dec` and `rft_csr` have
+not. In the calendar `rft_syst` the worst slack moved from -1,761.1 ps
+(688f990) to -17,188.5 ps with the new input registers of the walks. The
+path has not been read, and nets of high fan-out are unbuffered at this
+point, so the figure may not survive placement.
 
 The worst `rft_book` path is the write enable of the top-of-book RAM, where
-a NOR2 on an unbuffered net takes 50.0 ns. The worst `rft_recov` path runs
-from the arbiter's `channel_state` through the window insert compare to a
-window RAM macro. The worst calendar `rft_dec` path passes the bank write
-enable of the ladder result RAM, an AND of `tail_valid` with 218 loads that
-takes 31.8 ns alone without buffering. In `rft_arb` the worst path runs from
-a bad frame end (`b_end[10]`) to a flop, and in `rft_syst` from the table
-request input (`table_req[40]`) to a flop (from `cls_valid` in the ratio build). The
-worst `rft_csr` path starts at a flop whose output and first inverter drive
-unbuffered fan-outs.
+a NOR2 on an unbuffered net takes 50.0 ns (read on aca9e20). The worst
+calendar `rft_dec` path passes the bank write enable of the ladder result
+RAM, an AND of `tail_valid` with 218 loads that takes 31.8 ns alone without
+buffering. The worst `rft_csr` path starts at a flop whose output and first
+inverter drive unbuffered fan-outs.
 
 A path that crosses a unit with no flop has less than no time under the port
 budget, because the external delays at its two ends add up to 2,816 ps, more
-than the period. In the 688f990 netlists the worst path to an output port
-starts at a flop and meets its budget in `rft_arb` (+613.7 ps to
-`drain_ready`), `rft_syst` (+1,025.7 ps to `mirror_read[2]`) and `rft_csr`
-(+936.3 ps to `s_axil_wready`) in both builds, so none of them has a path from an input
-port to an output port. `rft_recov` has two, from `stale_req` to `stale`
-(-1,351.1 ps) and from `channel_state` to `drain_next`, and `rft_book` has
-them from `cls_valid` to `replay_ready` (-7,761.4 ps in the ratio build)
-among others. `rft_dec` has none on 84b6779, where its worst path to an
-output port has +1,030.3 ps. The ratio whole-block row links the unit
-netlists of commit 4be8f3e, whose RTL is that of cb0a72f, with the calendar
-netlists of `rft_rx`, `rft_arb` and `rft_recov`, and was run with a copy of
-`scripts/synth.sh` that took the unit netlists of separate runs on that
-commit as done.
+than the period. No unit has such a path any more. `rft_recov` answered
+`stale` from `stale_req` and `drain_next` from `channel_state` in the same
+cycle, and `rft_book` answered `replay_ready`, `snap_write_ready` and its
+journal room from `cls_valid`. Each answer now comes from a flop, and the
+receiving unit does the last select from its own registers, so every port
+keeps its cycle (`doc/design.rst`, timing contract).
 
 The whole block is timed after the units. `rft_top` is read with its
 hierarchy, every unit instance is replaced by a black box of the netlist that
@@ -351,9 +338,7 @@ is optimized across a unit boundary. In the row above the peak memory is that
 of OpenROAD (Yosys peaked at
 4.2 GB, most of it for reading the unit netlists as black boxes), and the
 time covers the top's own synthesis (159 s) and the timing of the whole
-block. The whole `make synth` took 4,840 s and at most 5.0 GB, run in one
-test slot under a 12 GB `ulimit -v` while layouts ran beside it, so its
-times are longer than on an idle machine.
+block.
 
 A path crosses units when its start and end cells lie in different units.
 A cell belongs to the unit instance that its flattened name begins with (for
@@ -364,15 +349,15 @@ other unit, and reports the worst of them in full.
 
 | receiving unit | worst sending unit | worst slack (ps) |
 | --- | --- | --- |
-| `u_dec` | `u_syst` | -57,618.4 |
-| `u_recov` | `u_book` | -11,006.7 |
-| `u_book` | `u_arb` | -6,099.7 |
-| `u_arb` | `u_book` | -4,681.4 |
-| `u_syst` | `u_book` | -845.7 |
-| `u_rx_s` | `u_csr` | +285.7 |
-| `u_rx_a`, `u_rx_b` | `u_csr` | +352.0 |
-| `u_csr` | `u_book` | +1,084.4 |
-| `rft_top` itself | `u_rx_a` | +1,777.9 |
+| `u_dec` | `u_syst` | -57,608.8 |
+| `u_book` | `u_recov` | -4,225.7 |
+| `u_recov` | `u_book` | -4,020.2 |
+| `u_arb` | `u_book` | -3,793.8 |
+| `u_syst` | `u_book` | -573.9 |
+| `u_rx_a`, `u_rx_b` | `u_csr` | +292.6 |
+| `u_rx_s` | `u_csr` | +332.9 |
+| `u_csr` | `u_recov` | +648.6 |
+| `rft_top` itself | `u_rx_a` | +1,774.1 |
 
 The worst unit-crossing path starts at a flop of `rft_syst` and ends at a
 flop of `rft_dec`. After an inverter in `rft_dec` it meets the AND of
@@ -388,65 +373,73 @@ block is far over 40,000 cells, and a unit past about 40,000 cells runs at a
 reduced configuration in which only counts and depths shrink (`syn/config.mk`
 gives each with its reason). `make pnr` calls `scripts/pnr.sh UNIT finish`
 for the seven units of the calendar build and then, with `RFT_BUILD=ratio`,
-for the ratio build's `rft_syst`, `rft_dec`, `rft_book` and `rft_csr`. Each
-run below is that script on its own clean clone of the commit named, with
-`NUM_CORES=2`, while up to four such runs, synthesis runs and a test run
-shared the machine's eight cores and 24 GB. Cells are counted after routing
-without tap and filler cells, or after synthesis where the run stopped
-earlier. The time covers the whole script, and the peak memory is the
-largest resident set of one flow step (`/usr/bin/time -v`).
+for the ratio build's `rft_syst`, `rft_dec`, `rft_book` and `rft_csr`, and
+fails if any of them fails. A unit fails when a step of the flow fails, when
+it has more than 40,000 cells after synthesis, or when its summary shows a
+negative or missing slack at either corner, a failing endpoint, an unrouted
+net or a DRC violation left by the router. Every run starts from an empty
+work folder.
 
-| unit | build | configuration | commit | cells | macros | outcome | setup WC / BC (ps) | hold WC / BC (ps) | unrouted nets | route DRC | time (min) | peak memory (GB) |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| rft_rx | both | full size | cb0a72f | 13,546 | 0 | passed | +115.9 / +696.1 | +83.4 / +15.8 | 0 | 0 | 83 | 4.6 |
-| rft_csr | calendar | full size | 688f990 | 19,489 | 0 | passed | +244.1 / +709.6 | +82.9 / +17.5 | 0 | 0 | 38 | 5.5 |
-| rft_recov | both | reduced build | b223e19 | 50,551 | 19 | routed, fails timing | -751.9 / -483.7 | -145.3 / -134.2 | 0 | 0 | 156 | 15.0 |
-| rft_arb | both | two channels | b223e19 | 32,869 after synthesis | 12 | stopped in detailed routing, killed for lack of memory while `rft_recov` routed beside it | -33.1 after the repair of global routing | -313.6 after the repair of global routing | | 17,603 after the first iteration | 96 | 13.8 |
-| rft_syst | calendar | reduced build, 2 levels | 688f990 | 30,449 after synthesis | 0 | stopped by hand in detailed routing, to leave memory for `rft_recov` | +0.1 after the repair of global routing | -124.0 after the repair of global routing | | 4,564 at 60 % of the first iteration | 74 | 11.2 at the stop |
-| rft_book | calendar | reduced build | aca9e20 | 93,399 after synthesis | 65 | stopped after synthesis, over 40,000 cells | | | | | 9 | 0.7 |
-| rft_book | ratio | reduced build | aca9e20 | 97,062 after synthesis | 79 | stopped after synthesis, over 40,000 cells | | | | | 9 | 0.8 |
-| rft_dec | ratio | reduced build, 4 spreads, 8-entry decision queue | 5d9169a | 22,229 after synthesis | 29 | stopped by hand in global routing | -3.7 WC after clock tree synthesis | -161.8 at the stop | | | 77 | not read |
+`make pnr` does not pass. The table gives the last run of each unit, with
+`NUM_CORES=4`, while up to ten layouts, `make synth` and test runs shared
+the machine's eight cores and 24 GB. A detailed route took 5 GB (`rft_rx`)
+to 12.7 GB (`rft_syst`), so only one large detailed route could run at a
+time, and most runs were stopped at the start of detailed routing when the
+time ran out. Figures before detailed routing are the flow's own repair
+results after global routing, with estimated wires, and are not a verdict.
+Cells are counted after routing without tap and filler cells, or after
+synthesis where the run stopped earlier.
 
-Commits 688f990 and b223e19 have the same RTL, and b223e19 adds the flow
-changes that `rft_recov` and `rft_arb` need (below). The `rft_book` rows
-are of aca9e20, whose RTL differs from that of b223e19 in `rft_book` only,
-and ran one after the other beside tests. `rft_rx` and `rft_dec` have not changed since
-the commits of their rows. The calendar `rft_dec`
-and the ratio `rft_syst` and `rft_csr` have not been laid out on their
-current RTL, and the ratio `rft_syst` has not been laid out since the
-classifier hold changed it.
+| unit | build | configuration | commit (flow and RTL as 8b7821c) | cells | macros | die (um) | outcome | setup / hold (ps) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| rft_rx | both | full size | 898996b | 13,546 | 0 | 63 | passed, 0 unrouted nets, 0 DRC, 103 min, 5.1 GB | WC +115.6 / +83.4, BC +696.0 / +15.8 |
+| rft_csr | ratio | full size | 190acf2 | 19,755 | 0 | 70 | passed, 0 unrouted nets, 0 DRC, 155 min, 6.0 GB | WC +182.8 / +83.5, BC +666.2 / +17.8 |
+| rft_csr | calendar | full size | 190acf2 | 11,944 after synthesis | 0 | 70 | stopped at the start of detailed routing; no hold violation after the repair of global routing; passed on 688f990 with the same RTL | |
+| rft_book | calendar | 16 instruments, 2 levels, 32-entry journal, 3-bit tags | eb13d69 | 33,967 after synthesis | 44 | 189 | stopped at the start of detailed routing | +1.5 / +0.6 after the repair of global routing |
+| rft_book | ratio | as calendar, three legs | eb13d69 | 35,844 after synthesis | 52 | 199 | stopped at the start of detailed routing | +0.3 / -10.2 after the repair of global routing |
+| rft_recov | both | reduced build | 5a0fb5f | 34,124 after synthesis | 19 | 154 | stopped at the start of detailed routing | +0.4 / -79.6 after the repair of global routing |
+| rft_syst | calendar | reduced build, 2 levels | 870c79b | 38,319 after global routing | 0 | 116 | stopped in detailed routing, 4,747 violations at 70 % of the second iteration, 12.7 GB | +0.2 / +1.3 after the repair of global routing |
+| rft_syst | ratio | 8 instruments, 2 levels, 2 spreads, 2 channels, 32-entry journal | e4ea3f9 | 51,188 after global routing | 0 | 128 | stopped at the start of detailed routing | +0.5 / +3.0 after the repair of global routing |
+| rft_arb | both | two channels | a3688d4 | 31,335 after synthesis | 12 | 137 | stopped at the start of detailed routing | -133.0 / -96.0 after the repair of global routing |
+| rft_dec | calendar | reduced build, 4 spreads, 8-entry decision queue | f411323 | 23,941 after synthesis | 53 | 167 | stopped in detailed routing with 12,194 violations after the first iteration | +0.5 / -208.5 after the repair of global routing |
+| rft_dec | ratio | as calendar, three legs | f411323 | 22,229 after synthesis | 29 | 147 | stopped at the start of detailed routing | +3.0 / -128.3 after the repair of global routing |
 
-`rft_rx` is the same unit in both builds. Its worst setup path runs from the
-table request input `table_req[39]` through 9 logic cells to the instrument
-table. The clock pin is placed on its own in the middle of the bottom edge,
-halfway between two M5 power stripes, and no other pin is placed within 2 um
-of it on that edge (`syn/rft_pins.tcl`), because the router had left two M5
-spacing violations beside it with data pins one track away. The worst
-`rft_csr` setup path runs from the owners' table answer to the read data
-register.
+Each commit named holds the RTL and the flow settings of its unit that are
+on 8b7821c. `rft_rx` has no setting that changed since 898996b. `rft_syst`'s
+calendar run is of 870c79b, whose calendar inputs are those of e4ea3f9. The
+slacks after global routing are the worst of the two corners.
 
-`rft_recov` routes with every net connected and no router DRC violation,
-and fails setup on 2,064 endpoints and hold on 167. Its worst setup path at
-WC runs from the `stale_req` input through 30 logic cells to a flop of the
-raised sequences, and at BC from `channel_state` to the `drain_next` output,
-one of its two paths from an input port to an output port. The worst hold
-path runs from `channel_state` to the same raised-sequence flops, which also
-fail setup, so the repair cannot delay them.
+Four flow changes got the units this far, each set per unit in
+`syn/config.mk` and easing no check, constraint or margin:
 
-`rft_recov` is placed at a density of 0.35 instead of 0.60, with a 12 um
-margin around its core and a hold buffer allowance of 50 %, because its
-2,082 pins left no site for its input and hold buffers otherwise. Macros of
-every unit are kept 12 um inside the core (`syn/rft_macro_ring.tcl`). The
-macro placer had put ten of `rft_arb`'s twelve queue macros against the
-bottom edge, where the input flops and hold buffers of the 411 pins on that
-edge then found no site in clock tree synthesis (DPL-0036 on 597 cells). With
-the ring `rft_arb` got through clock tree synthesis and global routing, and
-its detailed routing was killed by the kernel when it reached 13.8 GB while
-`rft_recov`'s detailed routing (14.7 GB in a trial) ran beside it. `rft_syst`
-was stopped by hand in detailed routing for the same reason. The ratio
-`rft_dec` run was stopped by hand in the repair of global routing after 77
-minutes, with its worst hold paths at the write data pins of the ladder RAM
-macros.
+- Hold repair may use the library's hold buffers (HB1xp67 to HB4xp67), which
+  the platform keeps out of every step. Every input that goes straight to a
+  flop or a macro pin needs 300 ps to 450 ps of hold delay, because the
+  port's minimum delay is taken against an ideal clock while the flops see
+  the clock tree, and with BUFx2 alone (about 15 ps a stage at BC) the repair
+  ran out of its buffer allowance or of its passes. The cells are let in for
+  the repair only, and units that register over a thousand input bits get an
+  allowance of their own size.
+- In `rft_arb` and `rft_recov` the register loads of an input that also
+  starts a long setup path get a branch of their own with most of the hold
+  delay as a chain of HB4xp67 (`syn/rft_hold_buffers.tcl`), because the
+  repair takes a delay back where it would cost setup on the other branch.
+- The queue, staging, window and pool macros of `rft_arb` and `rft_recov`
+  are written in whole words with the write mask tied high
+  (`syn/rft_ram_1r1w_macro.sv`), which those units never mask, so the write
+  enable no longer reaches the mask pins.
+- `rft_dec` and `rft_book` get larger dies (the macro ring given back, and
+  25 % utilization for `rft_book`), because the macro placer found no place
+  for their macros (MPL-0065, MPL-0040). `rft_recov`'s macros get a 4 um
+  halo. `rft_arb`'s setup repair aims 30 ps above zero.
+
+The detailed routes of `rft_syst` and `rft_dec` left thousands of
+violations after their first iterations. In `rft_syst` global routing had no
+overflow, and the violations (end-of-line keep-out, shorts and spacing on M2
+and M3) sit along the pin edges, where 300 to 520 hold cells per 14.5 um bin
+crowd the input flops at placement densities of 0.60 to 0.78. A lower
+placement density and a padded detailed placement are the likely mend and
+have not been tried.
 
 ### Reduced configurations
 
@@ -454,24 +447,26 @@ The layout's RAM wrapper (`syn/rft_ram_1r1w_macro.sv`) keeps an array of up
 to 4,096 bits in flops and puts a larger one on register-file macros. At
 reduced depths most RAMs fall under that limit, and the flow then builds
 them from flops and read muxes at about five cells a bit. A reduced layout
-therefore lowers the limit to 512 bits (`RFT_FLOP_BITS` in `syn/config.mk`),
-so that the same arrays are on macros as at full size. The product RTL is not
-touched. The reduced build is `rtl/rft_reduced.f` (16 instruments, 4 levels,
-8 spreads, a 64-entry journal, a 128-entry pool, 32-entry windows, 16
-staging entries and 64-entry line queues), and every other count is that of
-the shipped build. The cell counts below come from the flow's synthesis step
-(the first step of `scripts/pnr.sh`).
+therefore lowers the limit (`RFT_FLOP_BITS` in `syn/config.mk`, 512 bits, or
+256 for `rft_book`), so that the same arrays are on macros as at full size.
+The product RTL is not touched. The reduced build is `rtl/rft_reduced.f` (16
+instruments, 4 levels, 8 spreads, a 64-entry journal, a 128-entry pool,
+32-entry windows, 16 staging entries and 64-entry line queues), and every
+other count is that of the shipped build. The cell counts below come from
+the flow's synthesis step (the first step of `scripts/pnr.sh`).
 
 | unit | build | configuration | flop limit (bits) | commit | cells | macros |
 | --- | --- | --- | --- | --- | --- | --- |
-| rft_recov | both | reduced build | 512 | b223e19 | 29,907 | 19 |
+| rft_recov | both | reduced build | 512 | 5a0fb5f | 34,124 | 19 |
+| rft_book | calendar | 16 instruments, 2 levels, 32-entry journal, 3-bit tags | 256 | bbfa339 | 33,967 | 44 |
+| rft_book | ratio | as calendar, three legs | 256 | bbfa339 | 35,844 | 52 |
+| rft_book | calendar | 16 instruments, 2 levels, 64-entry journal, 4-bit tags | 512 | a5a9090 | 42,182 | |
 | rft_book | calendar | reduced build | 512 | aca9e20 | 93,399 | 65 |
-| rft_book | ratio | reduced build | 512 | aca9e20 | 97,062 | 79 |
-| rft_dec | calendar | reduced build, 4 spreads, 8-entry decision queue | 512 | b44ab18 (older RTL) | 24,106 | 53 |
-| rft_dec | ratio | reduced build, 4 spreads, 8-entry decision queue | 512 | 5d9169a | 22,229 | 29 |
-| rft_syst | calendar | reduced build, 2 levels | 4,096 | 688f990 | 30,449 | 0 |
-| rft_syst | ratio | reduced build, 2 levels | 4,096 | 7b81af4 | 44,598 | 0 |
-| rft_syst | ratio | 8 instruments, 2 levels, 2 spreads, 2 channels | 4,096 | 5d9169a | 39,216 | 0 |
+| rft_dec | calendar | reduced build, 4 spreads, 8-entry decision queue | 512 | f411323 | 23,941 | 53 |
+| rft_dec | ratio | reduced build, 4 spreads, 8-entry decision queue | 512 | f411323 | 22,229 | 29 |
+| rft_syst | calendar | reduced build, 2 levels | 4,096 | e6027cd | 28,443 | 0 |
+| rft_syst | ratio | 8 instruments, 2 levels, 2 spreads, 2 channels, 32-entry journal | 4,096 | e4ea3f9 | 39,377 | 0 |
+| rft_syst | ratio | as above, 64-entry journal | 4,096 | 898996b | 40,017 | 0 |
 
 `rft_syst` has no RAM, and its ladder state, which each cell passes on to
 the next, grows with the square of the levels, so only two levels bring it
@@ -479,26 +474,12 @@ near the aim. Two levels still keep the head cell, a cell behind it, the
 merge and every walk. The ratio build's six normalisers, three-leg walks and
 merges take about 34,000 cells at two levels whatever the other counts, so
 its configuration fits only with nearly every other count at its minimum.
-In `rft_dec` the decision queue, the threshold table and the row state of
-each spread make up most of the cells once the ladder RAMs are on macros.
-`rft_book` has no configuration under 40,000 cells yet. The largest part of
-it is the journal's entry count per line and tag, 512 counters whose number
-the 8-bit frame tags fix, and most of the rest are the SECDED decoders of
-the master and the mirror copies, one per level and side. Every row but the
-second `rft_syst` ratio row is the configuration chosen in `syn/config.mk`.
-The ratio `rft_syst` rows are of the RTL before the classifier hold.
-
-### Hold repair
-
-An input that goes straight to a flop or a macro pin needs about 300 ps of
-hold delay, because the port's minimum delay (-64 ps) is taken against an
-ideal clock while the flops see 169 ps to 332 ps of clock tree. An `rft_csr`
-attempt stopped in clock tree synthesis when hold repair reached the flow's
-default limit of 20 % of the instances in buffers (RSZ-0060), so
-`syn/config.mk` gives `rft_csr`, `rft_syst` and `rft_dec`, which register
-over a thousand input bits each, an allowance of 50 %
-(`syn/rft_hold_buffers.tcl`). This bounds the repair only and changes no
-check.
+`rft_book` counts its journal entries per line and tag, so at 8-bit tags 512
+counters alone take about 44,500 cells, and its layout configuration is the
+only one in which the tag count shrinks. `syn/config.mk` lists the paths it
+keeps. In `rft_dec` the decision queue, the threshold table and the row
+state of each spread make up most of the cells once the ladder RAMs are on
+macros.
 
 The whole-block netlist, `make netlist`, is synthesized by the flow's own
 synthesis step at 16 instruments, 4 levels, 8 spreads, a 64-entry journal, a
@@ -558,42 +539,35 @@ run its top-level test, and the decision mismatches of `staged_redo` and
 `bad_both_long`. No item corrupts a book or loses a decision within the
 specification's bounds, and none hangs the block.
 
-- Timing closure is not shown, and the miss is listed with its best figures.
-  Of the units on their current RTL, `rft_rx` and `rft_csr` pass `make pnr`
-  with every net routed, no router DRC violation and no negative setup or
-  hold slack at WC and BC. `rft_recov` routes at the reduced build's
-  counts with no unrouted net and no DRC violation, but misses setup by
-  751.9 ps (WC) and hold by 145.3 ps, on paths from its `stale_req` and
-  `channel_state` inputs. `rft_arb` was killed for lack of
-  memory in detailed routing, with setup at -33.1 ps and hold at -313.6 ps
-  after the repair of global routing, and `rft_syst` was stopped by hand
-  there with setup met and hold at -124.0 ps. The ratio build's `rft_dec`
-  was stopped by hand in global routing (setup -3.7 ps, hold -161.8 ps),
-  and the ratio `rft_syst` and `rft_csr` and the calendar `rft_dec` have not
-  been laid out on their current RTL. `rft_book` has no configuration under
-  40,000 cells (93,399 in the calendar build and 97,062 in the ratio build
-  at the reduced build's counts), so `scripts/pnr.sh` stops it after
-  synthesis. Under the port budget of `syn/rft.sdc` a combinational path
-  from an input port to an output port cannot be met. `rft_arb`, `rft_syst`,
-  `rft_csr`, `rft_dec` and `rft_rx` have none. `rft_recov` has two, from
-  `channel_state` to `drain_next` and from `stale_req` to `stale`, and
-  `rft_book` has them from `cls_valid` to `replay_ready` among others. The
-  port's minimum delay is taken against an ideal clock while the flops see
-  about 250 ps of clock tree, so every path from an input to a flop or a
-  macro needs about 300 ps of hold buffers, which land on paths that are
-  also critical for setup. `syn/rft.sdc` is as it was. The whole block is
-  synthesized at full size only by linking the separately synthesized unit
-  netlists (797,590 cells on ab5de81, and 784,039 for the ratio build on
-  4be8f3e), so nothing is optimized across a unit boundary. Its worst
-  unit-crossing path, from `rft_syst` into `rft_dec`, misses by 57.6 ns
-  (29.0 ns in the ratio build) on the unbuffered `tail_valid` net. Before
-  placement (`make synth`) every unit misses. On aca9e20 `rft_book` misses
-  by 73.0 ns (91.3 ns ratio) on the unbuffered write enable of the
-  top-of-book RAM. On 688f990 `rft_recov` misses by 7.0 ns from
-  `channel_state` through the window insert, `rft_syst` by 1.8 ns (1.9 ns ratio), `rft_arb` by 1.1 ns
-  from a bad frame end to a flop and `rft_csr` by 1.0 ns, and `rft_dec`
-  misses by 56.8 ns (30.4 ns ratio) on the bank write enable of the ladder
-  RAM.
+- `make pnr` fails, and timing closure is not shown. Of the eleven layouts,
+  `rft_rx` (both builds) and the ratio `rft_csr` pass on their current RTL
+  and flow settings, and the calendar `rft_csr` passed on 688f990 with the
+  same RTL but was not run to the end on the current flow files. The other
+  eight were stopped at or in detailed routing for lack of time and memory
+  (the layout table above gives where each stopped). After the repair of
+  global routing `rft_book` (calendar), `rft_recov`, both `rft_syst` builds
+  and both `rft_dec` builds meet setup, and `rft_book` (calendar) and both
+  `rft_syst` builds meet hold. Hold is still short in `rft_recov` (-79.6
+  ps), `rft_dec` (-208.5 ps, -128.3 ps ratio), the ratio `rft_book` (-10.2
+  ps) and `rft_arb` (-96.0 ps), whose setup also misses by 133.0 ps. The
+  first detailed-routing iterations of `rft_syst` and `rft_dec` left about
+  4,700 and 12,200 violations, from hold cells crowding the input flops at
+  the pin edges. `make synth` passes. Before placement every unit misses
+  timing, on nets of high fan-out that are unbuffered at that point (the
+  synthesis table). The whole block is synthesized at full size only by
+  linking the separately synthesized unit netlists, so nothing is optimized
+  across a unit boundary, and its worst unit-crossing path, from `rft_syst`
+  into `rft_dec`, misses by 57.6 ns on the unbuffered `tail_valid` net.
+- The layout summary counts a net as unrouted only when it has no wire at
+  all. A partly routed net is not counted, because this OpenROAD build has
+  no connectivity check, and the router's DRC report does not list opens.
+  The DRC count is the router's, and the fill steps after it are not checked
+  again.
+- At `rft_book`'s layout configuration (3-bit tags, 32-entry journal) the
+  top-level test `journal_full` fails in both builds, with the book state
+  differing from the model after the kill. It passes at the shipped
+  configuration and with a 64-entry journal at 3-bit tags. It has not been
+  traced, so a fault of the block at small journal depths is not ruled out.
 - `staged_redo` and `bad_both_long` fail their final decision match in both
   builds and are known failures (10 and 78 errors in the calendar build, 12
   and 76 in the ratio build, the same before and after the mend of the
