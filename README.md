@@ -111,7 +111,7 @@ Icarus Verilog for the netlist test, and rumur for `make model`.
 ## Measured results
 
 Latency and recovery, measured by `make test` in the top-level testbench, in
-the clean-clone run of commit 2007a0d below. The testbench keeps a record of
+the clean-clone run of commit 2007a0d below (the run of 06e1257 passed the same checks). The testbench keeps a record of
 every event and, at the end of each test and at each reset, fails every event
 of a strict-timing test (array idle, `m_axis_dec_tready` high up to the
 bound) whose first decision beat is late or missing. The first-decision
@@ -155,14 +155,11 @@ in `dv/tests/cases/coverage_exclusions`):
 
 | build | lines | branches | cover-point bins hit |
 | --- | --- | --- | --- |
-| calendar | 534 of 535 (99.8%) | 1,319 of 1,360 (97.0%) | 92 of 95 |
-| ratio | 550 of 551 (99.8%) | 1,337 of 1,386 (96.5%) | 88 of 91, 4 excluded |
+| calendar | 547 of 547 (100%) | 1,341 of 1,380 (97.2%) | 92 of 95 |
+| ratio | 563 of 563 (100%) | 1,359 of 1,406 (96.7%) | 88 of 91, 4 excluded |
 
-The target is 90% of lines and branches. The line not hit in either build
-is the wrap of the ring distance in the journal's replay scan
-(`rft_book_journal_scan`). It was hit in the run of 5d9169a, and which
-change of timing since then moved every replay scan off the wrap has not been
-traced. The three bins not hit (line queue overflow on A and on B, and a
+The target is 90% of lines and branches, measured in the clean-clone run of
+06e1257. The three bins not hit (line queue overflow on A and on B, and a
 snapshot frame dropped for lack of room) are listed under known issues.
 
 Formal proofs, `make formal`: 15 SymbiYosys runs and 12 Verilator runs with
@@ -173,7 +170,7 @@ prices, and the classifier with the undo journal is proved to apply every
 sequence exactly once and in order to a depth of 30 cycles. Its speculative
 tags are checked to a depth of 21 cycles: while the journal holds an apply of
 a line's open frame, the line's tag names that frame. All 27 runs
-pass, in 521 s with four jobs in the clean-clone run of 2007a0d below. The
+pass, in 616 s with six jobs in the clean-clone run of 06e1257 below. The
 proofs and what they leave out are
 described in `doc/verification.rst`. Murphi models, `make model` (outside
 CI): all four runs pass.
@@ -183,7 +180,7 @@ the RTL and run against its own test. The table started with 30 rows. Eight
 left it because later RTL changes removed their lines (among them m09 when
 `rft_book` was split and m30 when the read handshake of `rft_csr` took
 `ar_fire`), and eight were drawn anew (m31 to m38). In the clean-clone run
-of 2007a0d below all 30 rows were judged on that RTL: 28 were killed, 11 of
+of 06e1257 below all 30 rows were judged on that RTL: 28 were killed, 11 of
 them through an assertion and 1 through the cycle watchdog, and m06 and m37
 survived and are waived with their reasons (`doc/verification.rst` lists
 every row). The `rft_book` unit testbench has a cycle watchdog of its own,
@@ -196,29 +193,32 @@ its spread's previous definition fails the `syst_stale` proof in both
 builds, which now runs to depth 20 because depth 16 ended before such a job
 reached the tail in the ratio build.
 
-`.ci/run` was timed on a clean clone of commit 2007a0d with an empty HOME
-and `JOBS=4` on this eight-core machine, while the synthesis of `rft_book`
-and of the whole-block netlist and some test runs shared it. The run on
+`.ci/run` was timed on a clean clone of commit 06e1257 with an empty HOME
+and `JOBS=6` on this eight-core machine, while `make synth` shared it. The
+run on 2007a0d had `JOBS=4`, with the synthesis of `rft_book` and of the
+whole-block netlist and some test runs beside it. The run on
 dd9ca02 had two layouts (about four cores and up to 15 GB) beside it. The
 earlier runs below were on older commits: one with `JOBS=8` beside three
 layouts and two synthesis runs, two on eight cores with nothing else
 running, and two pinned to two of the cores with `JOBS=2` (`taskset -c
 0,1`) while other work ran on the other six. Wall times in seconds:
 
-| target | 4 jobs shared, 2007a0d | 4 jobs shared, dd9ca02 | 8 cores shared, 5d9169a | 8 cores, 678f3fc | 2 cores, 65ae905 | 2 cores, 72d0c88 |
-| --- | --- | --- | --- | --- | --- | --- |
-| `make lint` | 9 | 9 | 15 | 12 | 10 | 16 |
-| `make test` | 1,192 | 886 | 1,323 | 447 | 1,443 | 1,309 |
-| `make elab` | 32 | 22 | 34 | 43 | 53 | 33 |
-| `make coverage` (reads the counters of `make test`) | 17 | 8 | 13 | 15 | 16 | 542 |
-| `make formal` | 521 | 339 | 772 | 508 | 1,843 | 1,383 |
-| `make mutants` | 957 | 628 | 940 | 804 | 1,599 | 1,281 |
-| whole run, with the installs | 2,734 (45.6 minutes) | 1,895 (31.6 minutes) | 3,106 (51.8 minutes) | 1,836 (30.6 minutes) | 4,967 (82.8 minutes) | 4,570 (76.2 minutes) |
+| target | 6 jobs shared, 06e1257 | 4 jobs shared, 2007a0d | 4 jobs shared, dd9ca02 | 8 cores shared, 5d9169a | 8 cores, 678f3fc | 2 cores, 65ae905 | 2 cores, 72d0c88 |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `make lint` | 12 | 9 | 9 | 15 | 12 | 10 | 16 |
+| `make test` | 1,336 | 1,192 | 886 | 1,323 | 447 | 1,443 | 1,309 |
+| `make elab` | 39 | 32 | 22 | 34 | 43 | 53 | 33 |
+| `make coverage` (reads the counters of `make test`) | 14 | 17 | 8 | 13 | 15 | 16 | 542 |
+| `make formal` | 616 | 521 | 339 | 772 | 508 | 1,843 | 1,383 |
+| `make mutants` | 943 | 957 | 628 | 940 | 804 | 1,599 | 1,281 |
+| whole run, with the installs | 2,966 (49.4 minutes) | 2,734 (45.6 minutes) | 1,895 (31.6 minutes) | 3,106 (51.8 minutes) | 1,836 (30.6 minutes) | 4,967 (82.8 minutes) | 4,570 (76.2 minutes) |
 
 The targets are 30 minutes on eight cores and 100 minutes on two. Every run
-passed every target. The run on 2007a0d took 9,979 s of CPU (6,849 s on
-dd9ca02), so a two-core run needs at least 83 minutes, and it has not been
-measured on the current RTL. Part of the rise is the load beside it. Run
+passed every target, though the runs beside other work missed the
+eight-core aim. The run on 06e1257 took 13,257 s of CPU beside `make synth`
+(9,979 s on 2007a0d and 6,849 s on dd9ca02). At that figure a two-core run
+would need about 110 minutes, over the 100-minute aim and close to CI's
+120-minute limit, and it has not been measured on the current RTL. Part of the rise is the load beside it. Run
 alone and side by side on an idle machine, `random_long 11` took 77.5 s of
 CPU against 76.1 s on 5215940, and `bad_both_long 1` 366 s against 323 s. The newer build adds the
 model's sources of the jobs that a rollback holds back and the assertion
@@ -288,10 +288,10 @@ on the path.
 | rft_rx (snapshot line) | both | 8b7821c | 8,352 | -1,733.3 | `table_req[40]` to a flop | -906.7 | 232 | 28 |
 | rft_arb | both | 8b7821c | 30,597 | -1,082.1 | `a_end_valid` to a flop | -1,082.1 | 350 | 102 |
 | rft_book | calendar | 8b7821c | 211,304 | -72,986.8 | `scan_instrument[3]` to a flop | -5,168.5 | 1,511 | 1,491 |
-| rft_book | ratio | aca9e20 | 222,641 | -91,319.2 | `cls_valid` to a flop | -8,931.3 | 1,622 | 759 |
+| rft_book | ratio | 8b7821c | 221,949 | -91,245.1 | `scan_instrument[4]` to a flop | -5,573.6 | 1,622 | 1,199 |
 | rft_recov | both | 8b7821c | 92,815 | -4,950.1 | `pool_push_valid` to a flop | -4,950.1 | 700 | 1,101 |
 | rft_syst | calendar | 8b7821c | 352,405 | -17,188.5 | `table_req[40]` to a flop | -1,718.9 | 1,793 | 995 |
-| rft_syst | ratio | 688f990 | 332,657 | -1,867.5 | `cls_valid` to a flop | -1,867.5 | 1,803 | 655 |
+| rft_syst | ratio | 8b7821c | 329,771 | -3,182.9 | `cls_valid` to a flop | -1,749.9 | 1,777 | 835 |
 | rft_dec | calendar | 8b7821c | 98,225 | -58,950.6 | `tail[5683]` to a flop | -58,950.6 | 785 | 371 |
 | rft_dec | ratio | 5d9169a | 99,616 | -30,359.7 | `tail[5683]` to a flop | -30,359.7 | 779 | 348 |
 | rft_csr | calendar | 8b7821c | 10,084 | -1,042.8 | `s_axil_awaddr[15]` to a flop | +387.6 | 246 | 21 |
@@ -300,11 +300,11 @@ on the path.
 | rft_top, whole block | ratio | 4be8f3e | 784,039 | -61,667.4 | `ladder_rsp_ready` to a flop of `rft_dec` | -286.2 | 5,045 | 1,210 |
 
 The rows of 8b7821c come from one `make synth` on that commit's RTL, run
-beside layouts and tests. The ratio rows of older commits were not run again
-on the current RTL, because that `make synth` had not reached them when the
-figures here were written. Of those units, the ratio `rft_book` and
-`rft_syst` have changed since their rows, and `rft_dec` and `rft_csr` have
-not. In the calendar `rft_syst` the worst slack moved from -1,761.1 ps
+beside layouts and tests. That run had not reached the ratio `rft_dec`,
+`rft_csr` and whole block when the figures here were written, so their rows
+are of older commits. `rft_dec` and `rft_csr` have not changed since, and
+the ratio whole-block row predates the changes of `rft_arb`, `rft_book`,
+`rft_recov` and `rft_syst`. In the calendar `rft_syst` the worst slack moved from -1,761.1 ps
 (688f990) to -17,188.5 ps with the new input registers of the walks. The
 path has not been read, and nets of high fan-out are unbuffered at this
 point, so the figure may not survive placement.
@@ -688,11 +688,12 @@ specification's bounds, and none hangs the block.
 - `.ci/run` misses the half-hour aim on eight cores. It took 30 minutes 36 s
   on commit 678f3fc, and 35 minutes 18 s on commit 23f1115. The miss was
   listed after the second attempt. The runs on 5d9169a (51 minutes 46 s),
-  dd9ca02 (31 minutes 35 s with four jobs) and 2007a0d (45 minutes 34 s
-  with four jobs) shared the machine with layouts or synthesis, so they do
-  not measure the aim. On two cores it took 82.8 minutes on 65ae905, within
-  its 100, and has not been measured on the current RTL, which needs 9,979
-  s of CPU in a shared run (at least 83 minutes on two cores) and whose
+  dd9ca02 (31 minutes 35 s with four jobs), 2007a0d (45 minutes 34 s
+  with four jobs) and 06e1257 (49 minutes 26 s with six jobs) shared the
+  machine with layouts or synthesis, so they do not measure the aim. On two
+  cores it took 82.8 minutes on 65ae905, within its 100, and has not been
+  measured on the current RTL, which needed 13,257 s of CPU in a shared run
+  (about 110 minutes on two cores, close to CI's 120-minute limit) and whose
   `staged_redo` and `bad_both_long` take 290 s to 450 s each per build. The
   longest steps are `make mutants` (804 s) and `make formal` (508 s), which
   the single-threaded journal order proof sets while most cores are idle.
